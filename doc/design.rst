@@ -1,0 +1,261 @@
+Bichir-LRP design
+=================
+
+The block is a chain of eight units on one clock. The sequencer times the
+code on valid samples, the ingest unit delays and integrates the receiver
+samples, and the accumulator adds one chip per beam per cycle into a bank set.
+When a frame is complete its set passes to the transform unit, which runs the
+fast M-sequence transform one beam at a time and reads the result out in lag
+order on three streams. Post-processing turns the streams into profiles and
+headers, and the DMA engine writes them into the ring. The register unit
+stages and checks the configuration and collects status.
+
+::
+
+   ADC x8 --> blr_ingest --> blr_accum <--> blr_banks (2 sets x 8 beams x 8 lanes) <--> blr_fmt
+                  ^              |                                                        |
+   o_emit <-- blr_seq            +------ frame handoff --> blr_dma <-- blr_post <-- 3 streams
+                  ^                                           |
+   AXI4-Lite --> blr_csr (staging, check, status, IRQ)        +--> AXI4 write master
+
+Shared types, widths, LFSR step functions, lane mapping and the record layout
+are in ``rtl/blr_pkg.sv``. Every unit is one module per file. Ports use
+``i_``/``o_`` prefixes and the package's structs. All units share ``i_clk``
+and ``i_rst_n`` (synchronous, active low).
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Job
+   * - ``blr_seq``
+     - code LFSR and alignment pattern, emitter bits, frame and guard timing on the emitter side and on the reference side ``DMAX`` samples later, frame numbers
+   * - ``blr_ingest``
+     - ADC input register, per-beam delay line of ``DMAX - DELAY[b]`` samples, clip counting, integrate-and-dump, raw capture
+   * - ``blr_accum``
+     - read-modify-write of one chip per beam per cycle, set ownership, overruns, frame handoff
+   * - ``blr_banks``
+     - two sets of eight beam banks of eight 512 x 40 lanes, port switching by owner
+   * - ``blr_ram_1r1w``
+     - RAM wrapper, behavioral model or register-file macros
+   * - ``blr_fmt``
+     - in-place Walsh-Hadamard passes, three lag-order read-out streams, bank release
+   * - ``blr_post``
+     - window mean, noise, exponents, both profiles with exact rounding, headers
+   * - ``blr_echo``
+     - local maxima, four largest, parabolic offsets (inside ``blr_post``)
+   * - ``blr_dma``
+     - ring claim and drop, record packing, AXI4 bursts, descriptor last
+   * - ``blr_csr``
+     - AXI4-Lite registers, staging, commit, check engine, counters, interrupt
+   * - ``blr_top``
+     - the ports of the block and the wiring
+
+Sample path timing
+------------------
+
+The cycle in which sample ``j`` is at the pins with ``i_adc_valid`` high is
+``t_j``. The sequencer presents the reference step for sample ``j`` on
+``o_ref_valid``/``o_ref`` in cycle ``t_j + REF_LAT`` (``REF_LAT`` = 2). The
+step carries the chip that the emitter sent at sample ``j - DMAX``. The ingest
+unit presents the delayed sample ``j - (DMAX - DELAY[b])`` of every beam in
+the same cycle, so the two meet without further alignment. ``o_emit`` is
+updated on the edge that takes sample ``j`` with the chip bit of sample
+``j + 1``.
+
+The reference step carries:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``accum``
+     - the sample belongs to an accumulated period of a frame
+   * - ``frame_first``, ``frame_last``
+     - first and last sample of a frame
+   * - ``chip_last``
+     - last sample of its chip, the dump point
+   * - ``period_first``
+     - the chip belongs to the first period of the frame (write, not add)
+   * - ``state``
+     - LFSR state of the chip, the bank word address
+
+``o_ref_cfg`` holds the ``blr_frame_cfg_t`` of the frame that the reference
+side is in. It changes only at ``frame_first`` of a new frame and is stable
+for the whole frame.
+
+The ingest unit emits one ``blr_chip_t`` per chip of an accumulated frame
+(``store`` set), with ``addr`` the chip's state and ``value`` the sum of its
+``D`` delayed samples per beam. In a diagnostic frame it emits one item per
+sample for the first 4,096 samples with ``addr`` the sample index and the raw
+12-bit value. It always emits a last item with ``frame_last`` set, with
+``store`` clear where that item is not to be written. ``o_chip_cfg`` is the
+frame's configuration, latched at the frame's first step, and ``o_clip_count``
+the frame's per-beam clip counts, valid with the ``frame_last`` item.
+
+Banks and lanes
+---------------
+
+A beam bank holds ``2^12`` words of 40 bits in eight lanes. Word ``A`` is in
+lane ``{^A[11:2], A[1], A[0]}`` at lane address ``A[11:3]`` (``lane_of`` and
+``lane_addr`` in the package). A transform pass over bit ``p`` reads groups of
+eight words that differ in bits ``{0, 1, p}`` for ``p >= 2`` and in bits ``{0,
+1, 2}`` for ``p < 2``, and every such group falls into eight different lanes.
+
+The accumulator writes word ``S`` of every beam for the chip whose state is
+``S``, so the permutation into ``2^m`` words costs nothing. Word 0 is never
+written by the accumulator and is read as zero by the first transform pass.
+
+``blr_banks`` switches the RAM ports of a set by its owner bit
+(``i_set_chain``), never by arbitration. Within the chain-owned set, a bank is
+driven by the transform port if ``i_xf_beam`` names it and the transform is
+active, otherwise by the stream port that names it. Read data appear
+``BANK_RD_LAT`` = 2 cycles after the read enable (RAM read, then an output
+register after the port switch). Assertions check that the accumulator never
+touches a chain-owned set, that two chain ports never select the same bank and
+that nothing reads and writes one word in the same cycle.
+
+Ownership and frame handoff
+---------------------------
+
+A set belongs to the accumulator while a frame is collected. When the last
+write of the frame's last chip has retired, the accumulator raises
+``o_frame_valid`` with a ``blr_frame_t`` (configuration, frame number, set and
+clip counts) and holds it. The frame leaves the accumulator in the cycle in
+which ``o_frame_valid`` is high and the transform unit, post-processing and DMA
+are all ready (``frame_fire``). In that cycle the DMA decides the claim from
+its registered ring-full flag ``o_frame_drop``. The transform unit, post and
+DMA latch the frame on ``frame_fire``.
+
+For a dropped frame the transform unit releases the set in the next cycle.
+Otherwise each beam bank goes through transform, window pass, full pass and
+output pass, and the set is released (``o_release``, ``o_release_set``) when
+the output pass of beam 7 has read its last word. The set then returns to the
+accumulator. A frame that starts while neither set is free to the accumulator
+is an overrun: its chips are not stored and ``o_overrun`` pulses once.
+
+Transform
+---------
+
+``blr_fmt`` runs ``m`` radix-2 passes over one beam bank, eight words (four
+butterflies) per cycle, with a 40-bit signed datapath. A butterfly on words
+``(A, A | 2^p)`` writes ``(a + b, a - b)``. The first pass reads word 0 as
+zero and the last pass does not write word 0, whose value ``sum of x`` may
+exceed 40 bits. After the last pass word ``u`` holds ``H[u] = sum over S of
+X[S] (-1)^parity(u & S)``.
+
+The correlation at lag ``d`` is ``r(d) = -H[c_d]`` with ``c_0 = 1`` and
+``c_{d+1} = readout_step(c_d)``. Each read-out stream steps this generator one
+lag per cycle. Stream 0 is the window pass (lags ``BG_LO`` to ``BG_HI``,
+starting from ``bg_lo_addr``), stream 1 the full pass and stream 2 the output
+pass (lags 0 to ``N - 1``). A stream item is a ``blr_lag_t`` with the value
+already negated. Beams go through every stream in order 0 to 7. While beam
+``b`` is in its output pass, beam ``b+1`` may be in its full pass, ``b+2`` in
+its window pass and ``b+3`` in the transform. In a diagnostic frame the
+transform and streams 0 and 1 are skipped and stream 2 reads the stored
+samples in address order.
+
+Post-processing
+---------------
+
+``blr_post`` takes the three streams. The window pass sums ``r``, and an
+iterative divider forms ``mean_t`` with 40 fraction bits. The full pass needs
+``mean_t`` and forms the sum of ``|v_t|``, the largest and smallest ``v_t``
+and ``v_t x d^2``. A second division gives ``noise_t``, and the shifts
+``s1`` and ``s2`` follow from the extremes. The output pass rounds every lag
+into ``blr_prof_t`` words by the tie rule of the specification and feeds the
+echo detector, and the beam's ``blr_hdr_t`` follows its last profile word.
+Each pass holds its stream's ready low until the result it needs is ready.
+
+DMA
+---
+
+``blr_dma`` claims an entry per frame, writes the invalidating descriptor,
+packs profile words and headers into bursts of up to 16 beats aligned to 128
+bytes, and writes the final descriptor once every earlier response has
+returned. It keeps up to 32 bursts outstanding and issues write data in
+address order.
+
+Unit ports
+----------
+
+Every unit also has ``i_clk`` and ``i_rst_n``. Widths are the package's.
+
+``blr_seq``: ``i_adc_valid``; ``i_run``, ``i_pend_valid``, ``i_pend``
+(``blr_frame_cfg_t``, frame number ignored), ``o_pend_take`` (one-cycle pulse
+when the pending copy becomes active); ``o_running`` (guard or frame on the
+emitter or reference side); ``o_emit[7:0]``; ``o_ref_valid``, ``o_ref``
+(``blr_ref_t``), ``o_ref_cfg`` (``blr_frame_cfg_t``).
+
+``blr_ingest``: ``i_adc_valid``, ``i_adc_data`` (``[7:0][11:0]``);
+``i_ref_valid``, ``i_ref``, ``i_ref_cfg``; ``o_chip_valid``, ``o_chip``
+(``blr_chip_t``), ``o_chip_cfg``, ``o_clip_count`` (``[7:0][27:0]``);
+``o_clip_event[7:0]`` (one pulse per clipped accumulated sample).
+
+``blr_accum``: ``i_chip_valid``, ``i_chip``, ``i_chip_cfg``,
+``i_clip_count``; bank port ``o_acc_set``, ``o_acc_rd_en``,
+``o_acc_rd_addr[11:0]``, ``i_acc_rd_data[7:0][39:0]``, ``o_acc_wr_en``,
+``o_acc_wr_addr[11:0]``, ``o_acc_wr_data[7:0][39:0]``; ``o_set_chain[1:0]``;
+``o_frame_valid``, ``o_frame`` (``blr_frame_t``), ``i_frame_ready``;
+``i_release``, ``i_release_set``; ``o_overrun``; ``o_idle``.
+
+``blr_banks``: ``i_set_chain[1:0]``; the accumulator port above (inputs and
+``o_acc_rd_data``); ``i_chain_set``; transform port ``i_xf_active``,
+``i_xf_beam[2:0]``, ``i_xf_rd_en[7:0]``, ``i_xf_rd_addr[7:0][8:0]``,
+``o_xf_rd_data[7:0][39:0]`` (lane order), ``i_xf_wr_en[7:0]``,
+``i_xf_wr_addr[7:0][8:0]``, ``i_xf_wr_data[7:0][39:0]``; stream ports
+``i_st_rd_en[2:0]``, ``i_st_beam[2:0][2:0]``, ``i_st_rd_addr[2:0][11:0]``
+(word addresses), ``o_st_rd_data[2:0][39:0]``.
+
+``blr_fmt``: ``i_frame_fire``, ``i_frame``, ``i_frame_drop``, ``o_ready``;
+``o_release``, ``o_release_set``; ``o_chain_set`` and the transform and stream
+ports of ``blr_banks`` (as outputs, read data as inputs); ``o_lag_valid[2:0]``,
+``o_lag[2:0]`` (``blr_lag_t``), ``i_lag_ready[2:0]``; ``o_idle``.
+
+``blr_post`` (``BLR_ECHO``, ``BLR_RCORR``): ``i_frame_fire``, ``i_frame``,
+``i_frame_drop``, ``o_ready``; ``i_lag_valid[2:0]``, ``i_lag[2:0]``,
+``o_lag_ready[2:0]``; ``o_prof_valid``, ``o_prof`` (``blr_prof_t``),
+``i_prof_ready``; ``o_hdr_valid``, ``o_hdr`` (``blr_hdr_t``),
+``i_hdr_ready``; ``o_idle``.
+
+``blr_dma``: ``i_frame_fire``, ``i_frame``, ``o_ready``, ``o_frame_drop``;
+``i_prof_valid``, ``i_prof``, ``o_prof_ready``; ``i_hdr_valid``, ``i_hdr``,
+``o_hdr_ready``; ``i_ring_rd[4:0]``, ``o_ring_wr[4:0]``; ``o_ev_frame``,
+``o_ev_bus_error``, ``o_ev_drop`` (one-cycle pulses); ``o_idle`` (no frame in
+progress and no response owed); the AXI4 master ports of the top.
+
+``blr_csr`` (``BLR_ECHO``, ``BLR_RCORR``, ``M_MAX``): the AXI4-Lite ports of
+the top; ``o_run``, ``o_pend_valid``, ``o_pend``, ``i_pend_take``,
+``i_seq_running``; ``i_chain_idle`` (accumulator, transform, post and DMA all
+idle); ``i_ev_frame``, ``i_ev_bus_error``, ``i_ev_drop``, ``i_ev_overrun``,
+``i_clip_event[7:0]``; ``o_ring_rd[4:0]``, ``i_ring_wr[4:0]``; ``o_irq``.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Figure
+   * - Chip value
+     - 15 bits unsigned (4095 x 8)
+   * - Accumulator
+     - 28 bits unsigned, at most 4095 x 65,536
+   * - Transform
+     - 40 bits signed, every lag below ``2^39``
+   * - Transform of one beam
+     - ``m x 2^m / 8`` cycles plus a drain of at most 8 cycles per pass
+   * - ``v_t`` before rounding
+     - 41 integer bits and 40 fraction bits, shift 0 to 10
+   * - ``v_t x d^2`` before rounding
+     - 65 integer bits and 40 fraction bits, shift 0 to 34
+   * - Bank RAM
+     - 2 x 8 x 8 lanes of 512 x 40 bits, 2.62 Mbit
+   * - Delay lines
+     - 8 x 64 x 12 bits
