@@ -16,7 +16,7 @@ define sim_cocotb
 mkdir -p $(1) && cd $(1) && rm -f results.xml && \
 COCOTB_TEST_MODULES=$(3) COCOTB_TOPLEVEL=$(2) COCOTB_RESULTS_FILE=results.xml \
 PYGPI_PYTHON_BIN=$(SIM_PYTHON) GPI_USERS="$(COCOTB_GPI_USERS)" PYTHONPATH=$(5) \
-$(SIM) -f $(4) --top $(2) --timescale 1ns/1ps -vpi $(COCOTB_VPI) $(6)
+$(SIM) -F $(4) --top $(2) --timescale 1ns/1ps -vpi $(COCOTB_VPI) $(6)
 endef
 
 # Synthesis lint: no latch, no loop, no undriven or multiply driven net.
