@@ -111,7 +111,8 @@ All timing counts valid samples, not clock cycles. Sample ``n`` is the
 Let ``e(n)`` be the value of ``o_emit`` in the cycle in which sample ``n`` is
 presented. ``o_emit`` changes only on a clock edge that samples
 ``i_adc_valid`` high, so ``e(n)`` is also the value it holds until sample
-``n`` is taken.
+``n`` is taken. The one exception is a start from idle, where ``o_emit``
+takes the first chip of the guard in the cycle after the start is decided.
 
 Code
 ~~~~
