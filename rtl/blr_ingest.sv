@@ -1,0 +1,271 @@
+// Bichir-LRP sample ingest
+
+module blr_ingest
+  import blr_pkg::*;
+(
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic                                       i_adc_valid,
+    input  logic           [NUM_BEAMS-1:0][ ADC_W-1:0] i_adc_data,
+    input  logic                                       i_ref_valid,
+    input  blr_ref_t                                   i_ref,
+    input  blr_frame_cfg_t                             i_ref_cfg,
+    output logic                                       o_chip_valid,
+    output blr_chip_t                                  o_chip,
+    output blr_frame_cfg_t                             o_chip_cfg,
+    output logic           [NUM_BEAMS-1:0][CLIP_W-1:0] o_clip_count,
+    output logic           [NUM_BEAMS-1:0]             o_clip_event
+);
+
+  localparam int LINE_ADDR_W = $clog2(DMAX);
+  localparam int INDEX_W = $clog2(DIAG_SAMPLES) + 1;
+
+  // Input and line registers
+  logic adc_valid_r;
+  logic [NUM_BEAMS-1:0][ADC_W-1:0] adc_r;
+  logic line_valid_r;
+  logic [NUM_BEAMS-1:0][ADC_W-1:0] line_in_r;
+  logic [LINE_ADDR_W-1:0] write_addr_r;
+  logic [NUM_BEAMS-1:0][LINE_ADDR_W-1:0] read_addr;
+  logic [NUM_BEAMS-1:0][ADC_W-1:0] line_out;
+
+  // Aligned step
+  logic step_valid_r;
+  blr_ref_t step_r;
+  logic step_diag_r;
+  logic [NUM_BEAMS-1:0][ADC_W-1:0] sample_r;
+
+  // Integration and capture
+  logic chip_open_r, chip_open_nxt;
+  logic first_chip_r, first_chip_nxt;
+  logic [NUM_BEAMS-1:0][CHIP_W-1:0] sum_r, sum_nxt;
+  logic [INDEX_W-1:0] index_r, index_nxt;
+  logic [INDEX_W-1:0] index;
+  logic in_window;
+  logic [NUM_BEAMS-1:0][CHIP_W:0] sum_wide;
+  logic [NUM_BEAMS-1:0] clip;
+  logic accum;
+  logic [NUM_BEAMS-1:0][CLIP_W-1:0] clip_count_r, clip_count_nxt;
+  logic item_valid;
+  blr_chip_t item;
+  blr_frame_cfg_t chip_cfg_r;
+
+  // Register the ADC inputs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      adc_valid_r  <= 1'b0;
+      line_valid_r <= 1'b0;
+      write_addr_r <= '0;
+    end else begin
+      adc_valid_r  <= i_adc_valid;
+      line_valid_r <= adc_valid_r;
+      if (line_valid_r) begin
+        write_addr_r <= write_addr_r + LINE_ADDR_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_adc_valid) begin
+      adc_r <= i_adc_data;
+    end
+    if (adc_valid_r) begin
+      line_in_r <= adc_r;
+    end
+  end
+
+  // Keep one delay line per beam, so that each stays a small register array
+  for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_line
+    logic [ADC_W-1:0] line_r[DMAX];
+
+    // Write the newest sample
+    always_ff @(posedge i_clk) begin
+      if (line_valid_r) begin
+        line_r[write_addr_r] <= line_in_r[b];
+      end
+    end
+
+    // Read sample j - (DMAX - DELAY[b]), which sits DELAY[b] words past the write address
+    assign read_addr[b] = write_addr_r + i_ref_cfg.cfg.delay[b];
+    assign line_out[b]  = line_r[read_addr[b]];
+  end
+
+  // Align the delayed samples with their reference step
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_valid_r <= 1'b0;
+      step_r <= '0;
+      step_diag_r <= 1'b0;
+    end else begin
+      step_valid_r <= i_ref_valid;
+      if (i_ref_valid) begin
+        step_r <= i_ref;
+        step_diag_r <= i_ref_cfg.cfg.diag;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (line_valid_r) begin
+      sample_r <= line_out;
+    end
+  end
+
+  // Integrate, dump and capture
+  always_comb begin
+    accum = step_valid_r && step_r.accum;
+    chip_open_nxt = chip_open_r;
+    first_chip_nxt = first_chip_r;
+    sum_nxt = sum_r;
+    index_nxt = index_r;
+    clip_count_nxt = clip_count_r;
+    item_valid = 1'b0;
+    item = '0;
+
+    index = step_r.frame_first ? '0 : index_r;
+    in_window = !index[INDEX_W-1];
+
+    // Detect clipped samples and add each sample into its chip
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      clip[b] = accum && ((sample_r[b] == '0) || (sample_r[b] == ADC_W'(ADC_MAX)));
+      sum_wide[b] = (step_r.frame_first || !chip_open_r) ? (CHIP_W + 1)'(sample_r[b]) :
+          (CHIP_W + 1)'(sum_r[b]) + (CHIP_W + 1)'(sample_r[b]);
+    end
+
+    if (accum) begin
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        sum_nxt[b] = sum_wide[b][CHIP_W-1:0];
+        clip_count_nxt[b] = (step_r.frame_first ? '0 : clip_count_r[b]) + CLIP_W'(clip[b]);
+      end
+      chip_open_nxt  = !step_r.chip_last;
+      first_chip_nxt = step_r.frame_first ? !step_r.chip_last : first_chip_r && !step_r.chip_last;
+
+      // Pass raw samples in a diagnostic frame, up to DIAG_SAMPLES and the frame's last one
+      if (step_diag_r) begin
+        if (in_window) begin
+          index_nxt = index + INDEX_W'(1);
+        end
+        item_valid = in_window || step_r.frame_last;
+        item.store = in_window;
+        item.frame_first = step_r.frame_first;
+        item.frame_last = step_r.frame_last;
+        item.period_first = 1'b1;
+        item.addr = index[STATE_W-1:0];
+        for (int b = 0; b < NUM_BEAMS; b++) begin
+          item.value[b] = CHIP_W'(sample_r[b]);
+        end
+      end else begin
+        // Dump the sum at the chip's last sample
+        item_valid = step_r.chip_last;
+        item.store = 1'b1;
+        item.frame_first = step_r.frame_first || first_chip_r;
+        item.frame_last = step_r.frame_last;
+        item.period_first = step_r.period_first;
+        item.addr = step_r.state;
+        for (int b = 0; b < NUM_BEAMS; b++) begin
+          item.value[b] = sum_wide[b][CHIP_W-1:0];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chip_open_r <= 1'b0;
+      first_chip_r <= 1'b0;
+      sum_r <= '0;
+      index_r <= '0;
+      clip_count_r <= '0;
+      o_clip_event <= '0;
+      o_chip_valid <= 1'b0;
+      o_chip <= '0;
+      chip_cfg_r <= '0;
+    end else begin
+      chip_open_r <= chip_open_nxt;
+      first_chip_r <= first_chip_nxt;
+      sum_r <= sum_nxt;
+      index_r <= index_nxt;
+      clip_count_r <= clip_count_nxt;
+      o_clip_event <= clip;
+      o_chip_valid <= item_valid;
+      if (item_valid) begin
+        o_chip <= item;
+      end
+      // The reference configuration already shows this frame, it changed with the step before
+      if (accum && step_r.frame_first) begin
+        chip_cfg_r <= i_ref_cfg;
+      end
+    end
+  end
+
+  // Outputs
+  assign o_chip_cfg   = chip_cfg_r;
+  assign o_clip_count = clip_count_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [31:0] check_steps_r;
+  logic [CHIP_DIV_W-1:0] check_chip_steps_r;
+  logic [31:0] check_steps;
+  logic [CHIP_DIV_W-1:0] check_chip_steps;
+  logic [31:0] check_frame_length;
+  logic [CHIP_DIV_W-1:0] check_chip_div;
+  logic [INDEX_W-1:0] check_items_r;
+
+  always_comb begin
+    check_steps = step_r.frame_first ? 32'd1 : check_steps_r + 32'd1;
+    check_chip_steps = (step_r.frame_first || !chip_open_r) ? CHIP_DIV_W'(1) :
+        check_chip_steps_r + CHIP_DIV_W'(1);
+    check_frame_length = 32'(chip_cfg_r.cfg.periods) * 32'(code_period(chip_cfg_r.cfg.m)) *
+        32'(chip_cfg_r.cfg.chip_div);
+    check_chip_div = step_r.frame_first ? i_ref_cfg.cfg.chip_div : chip_cfg_r.cfg.chip_div;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_steps_r <= '0;
+      check_chip_steps_r <= '0;
+      check_items_r <= '0;
+    end else begin
+      if (accum) begin
+        check_steps_r <= check_steps;
+        check_chip_steps_r <= check_chip_steps;
+      end
+      if (o_chip_valid) begin
+        check_items_r <= o_chip.frame_last ? '0 : check_items_r + INDEX_W'(1);
+      end
+    end
+  end
+
+  a_reference_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ref_valid == line_valid_r);
+
+  a_frame_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accum && !step_r.frame_first |-> step_r.frame_last == (check_steps == check_frame_length));
+
+  a_chip_per_div_steps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accum && !step_diag_r |-> step_r.chip_last == (check_chip_steps == check_chip_div));
+
+  a_chip_value_width :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accum |-> sum_wide[0][CHIP_W] == 1'b0 && sum_wide[1][CHIP_W] == 1'b0 &&
+              sum_wide[2][CHIP_W] == 1'b0 && sum_wide[3][CHIP_W] == 1'b0 &&
+              sum_wide[4][CHIP_W] == 1'b0 && sum_wide[5][CHIP_W] == 1'b0 &&
+              sum_wide[6][CHIP_W] == 1'b0 && sum_wide[7][CHIP_W] == 1'b0);
+
+  a_store_clear_only_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_chip_valid && !o_chip.store |-> o_chip.frame_last);
+
+  a_diag_addresses_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_chip_valid && o_chip_cfg.cfg.diag && o_chip.store |-> o_chip.addr == check_items_r[STATE_W-1:0]);
+
+  a_first_item_starts_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_chip_valid |-> o_chip.frame_first == (check_items_r == '0));
+`endif
+
+endmodule
