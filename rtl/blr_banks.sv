@@ -1,0 +1,258 @@
+// Bank sets and port switching
+
+module blr_banks
+  import blr_pkg::*;
+#(
+    localparam int STREAMS = 3
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Owner of each set
+    input logic [NUM_SETS-1:0] i_set_chain,
+
+    // Accumulator port
+    input  logic [    SET_W-1:0]           i_acc_set,
+    input  logic                           i_acc_rd_en,
+    input  logic [  STATE_W-1:0]           i_acc_rd_addr,
+    output logic [NUM_BEAMS-1:0][XF_W-1:0] o_acc_rd_data,
+    input  logic                           i_acc_wr_en,
+    input  logic [  STATE_W-1:0]           i_acc_wr_addr,
+    input  logic [NUM_BEAMS-1:0][XF_W-1:0] i_acc_wr_data,
+
+    // Set used by the chain
+    input logic [SET_W-1:0] i_chain_set,
+
+    // Transform port, one lane each
+    input  logic                               i_xf_active,
+    input  logic [BEAM_W-1:0]                  i_xf_beam,
+    input  logic [ LANES-1:0]                  i_xf_rd_en,
+    input  logic [ LANES-1:0][LANE_ADDR_W-1:0] i_xf_rd_addr,
+    output logic [ LANES-1:0][       XF_W-1:0] o_xf_rd_data,
+    input  logic [ LANES-1:0]                  i_xf_wr_en,
+    input  logic [ LANES-1:0][LANE_ADDR_W-1:0] i_xf_wr_addr,
+    input  logic [ LANES-1:0][       XF_W-1:0] i_xf_wr_data,
+
+    // Read-out stream ports
+    input  logic [STREAMS-1:0]              i_st_rd_en,
+    input  logic [STREAMS-1:0][ BEAM_W-1:0] i_st_beam,
+    input  logic [STREAMS-1:0][STATE_W-1:0] i_st_rd_addr,
+    output logic [STREAMS-1:0][   XF_W-1:0] o_st_rd_data
+);
+
+  // RAM ports of every lane
+  logic [NUM_SETS-1:0][NUM_BEAMS-1:0][LANES-1:0] ram_rd_en;
+  logic [NUM_SETS-1:0][NUM_BEAMS-1:0][LANES-1:0][LANE_ADDR_W-1:0] ram_rd_addr;
+  logic [NUM_SETS-1:0][NUM_BEAMS-1:0][LANES-1:0][XF_W-1:0] ram_rd_data;
+  logic [NUM_SETS-1:0][NUM_BEAMS-1:0][LANES-1:0] ram_wr_en;
+  logic [NUM_SETS-1:0][NUM_BEAMS-1:0][LANES-1:0][LANE_ADDR_W-1:0] ram_wr_addr;
+  logic [NUM_SETS-1:0][NUM_BEAMS-1:0][LANES-1:0][XF_W-1:0] ram_wr_data;
+
+  // Port selection
+  logic [NUM_SETS-1:0] acc_owns;
+  logic [NUM_SETS-1:0] chain_owns;
+  logic [NUM_SETS-1:0][NUM_BEAMS-1:0] xf_sel;
+  logic [NUM_SETS-1:0][NUM_BEAMS-1:0][STREAMS-1:0] st_sel;
+  logic [LANE_W-1:0] acc_rd_lane;
+  logic [LANE_W-1:0] acc_wr_lane;
+  logic [STREAMS-1:0][LANE_W-1:0] st_lane;
+
+  // Read-back state
+  logic acc_rd_pending_r;
+  logic [SET_W-1:0] acc_rd_set_r;
+  logic [LANE_W-1:0] acc_rd_lane_r;
+  logic [LANES-1:0] xf_rd_pending_r;
+  logic [SET_W-1:0] xf_rd_set_r;
+  logic [BEAM_W-1:0] xf_rd_beam_r;
+  logic [STREAMS-1:0] st_rd_pending_r;
+  logic [STREAMS-1:0][SET_W-1:0] st_rd_set_r;
+  logic [STREAMS-1:0][BEAM_W-1:0] st_rd_beam_r;
+  logic [STREAMS-1:0][LANE_W-1:0] st_rd_lane_r;
+  logic [NUM_BEAMS-1:0][XF_W-1:0] acc_rd_data_r;
+  logic [LANES-1:0][XF_W-1:0] xf_rd_data_r;
+  logic [STREAMS-1:0][XF_W-1:0] st_rd_data_r;
+
+  // Decode owners and lanes
+  always_comb begin
+    acc_rd_lane = lane_of(i_acc_rd_addr);
+    acc_wr_lane = lane_of(i_acc_wr_addr);
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      st_lane[stream] = lane_of(i_st_rd_addr[stream]);
+    end
+    for (int set = 0; set < NUM_SETS; set++) begin
+      acc_owns[set]   = !i_set_chain[set] && (i_acc_set == SET_W'(set));
+      chain_owns[set] = i_set_chain[set] && (i_chain_set == SET_W'(set));
+      for (int beam = 0; beam < NUM_BEAMS; beam++) begin
+        xf_sel[set][beam] = chain_owns[set] && i_xf_active && (i_xf_beam == BEAM_W'(beam));
+        for (int stream = 0; stream < STREAMS; stream++) begin
+          st_sel[set][beam][stream] = chain_owns[set] && !xf_sel[set][beam]
+              && i_st_rd_en[stream] && (i_st_beam[stream] == BEAM_W'(beam));
+        end
+      end
+    end
+  end
+
+  // Switch the RAM ports by owner
+  always_comb begin
+    for (int set = 0; set < NUM_SETS; set++) begin
+      for (int beam = 0; beam < NUM_BEAMS; beam++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (acc_owns[set]) begin
+            ram_rd_en[set][beam][lane]   = i_acc_rd_en && (acc_rd_lane == LANE_W'(lane));
+            ram_rd_addr[set][beam][lane] = lane_addr(i_acc_rd_addr);
+            ram_wr_en[set][beam][lane]   = i_acc_wr_en && (acc_wr_lane == LANE_W'(lane));
+            ram_wr_addr[set][beam][lane] = lane_addr(i_acc_wr_addr);
+            ram_wr_data[set][beam][lane] = i_acc_wr_data[beam];
+          end else if (xf_sel[set][beam]) begin
+            ram_rd_en[set][beam][lane]   = i_xf_rd_en[lane];
+            ram_rd_addr[set][beam][lane] = i_xf_rd_addr[lane];
+            ram_wr_en[set][beam][lane]   = i_xf_wr_en[lane];
+            ram_wr_addr[set][beam][lane] = i_xf_wr_addr[lane];
+            ram_wr_data[set][beam][lane] = i_xf_wr_data[lane];
+          end else begin
+            // Streams only read, and at most one names a bank
+            ram_rd_en[set][beam][lane]   = 1'b0;
+            ram_rd_addr[set][beam][lane] = '0;
+            for (int stream = 0; stream < STREAMS; stream++) begin
+              if (st_sel[set][beam][stream] && (st_lane[stream] == LANE_W'(lane))) begin
+                ram_rd_en[set][beam][lane] = 1'b1;
+              end
+              if (st_sel[set][beam][stream]) begin
+                ram_rd_addr[set][beam][lane] |= lane_addr(i_st_rd_addr[stream]);
+              end
+            end
+            ram_wr_en[set][beam][lane]   = 1'b0;
+            ram_wr_addr[set][beam][lane] = i_xf_wr_addr[lane];
+            ram_wr_data[set][beam][lane] = i_xf_wr_data[lane];
+          end
+        end
+      end
+    end
+  end
+
+  // Lane RAMs
+  for (genvar set = 0; set < NUM_SETS; set++) begin : g_set
+    for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_beam
+      for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+        blr_ram_1r1w #(
+            .WIDTH(XF_W),
+            .DEPTH(LANE_DEPTH)
+        ) u_ram (
+            .i_clk    (i_clk),
+            .i_rd_en  (ram_rd_en[set][beam][lane]),
+            .i_rd_addr(ram_rd_addr[set][beam][lane]),
+            .o_rd_data(ram_rd_data[set][beam][lane]),
+            .i_wr_en  (ram_wr_en[set][beam][lane]),
+            .i_wr_addr(ram_wr_addr[set][beam][lane]),
+            .i_wr_data(ram_wr_data[set][beam][lane])
+        );
+      end
+    end
+  end
+
+  // Remember where each read went
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_rd_pending_r <= 1'b0;
+      xf_rd_pending_r  <= '0;
+      st_rd_pending_r  <= '0;
+    end else begin
+      acc_rd_pending_r <= i_acc_rd_en;
+      xf_rd_pending_r  <= i_xf_active ? i_xf_rd_en : '0;
+      st_rd_pending_r  <= i_st_rd_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_acc_rd_en) begin
+      acc_rd_set_r  <= i_acc_set;
+      acc_rd_lane_r <= acc_rd_lane;
+    end
+    if (i_xf_active && |i_xf_rd_en) begin
+      xf_rd_set_r  <= i_chain_set;
+      xf_rd_beam_r <= i_xf_beam;
+    end
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (i_st_rd_en[stream]) begin
+        st_rd_set_r[stream]  <= i_chain_set;
+        st_rd_beam_r[stream] <= i_st_beam[stream];
+        st_rd_lane_r[stream] <= st_lane[stream];
+      end
+    end
+  end
+
+  // Register the read data after the switch
+  always_ff @(posedge i_clk) begin
+    if (acc_rd_pending_r) begin
+      for (int beam = 0; beam < NUM_BEAMS; beam++) begin
+        acc_rd_data_r[beam] <= ram_rd_data[acc_rd_set_r][beam][acc_rd_lane_r];
+      end
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (xf_rd_pending_r[lane]) begin
+        xf_rd_data_r[lane] <= ram_rd_data[xf_rd_set_r][xf_rd_beam_r][lane];
+      end
+    end
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (st_rd_pending_r[stream]) begin
+        st_rd_data_r[stream] <=
+            ram_rd_data[st_rd_set_r[stream]][st_rd_beam_r[stream]][st_rd_lane_r[stream]];
+      end
+    end
+  end
+
+  assign o_acc_rd_data = acc_rd_data_r;
+  assign o_xf_rd_data  = xf_rd_data_r;
+  assign o_st_rd_data  = st_rd_data_r;
+
+`ifndef SYNTHESIS
+  // Assertions
+  logic chain_access;
+  assign chain_access = (i_xf_active && (|i_xf_rd_en || |i_xf_wr_en)) || |i_st_rd_en;
+
+  a_acc_owns_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_acc_rd_en || i_acc_wr_en) |-> !i_set_chain[i_acc_set])
+  else $error("accumulator accessed chain-owned set %0d", i_acc_set);
+
+  a_chain_owns_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chain_access |-> i_set_chain[i_chain_set])
+  else $error("chain accessed set %0d that the accumulator owns", i_chain_set);
+
+  // The transform lanes map one to one onto RAM lanes, so they cannot collide
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_st_assert
+    a_stream_vs_xf :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_st_rd_en[stream] && i_xf_active) |-> (i_st_beam[stream] != i_xf_beam))
+    else $error("stream %0d and the transform both selected bank %0d", stream, i_xf_beam);
+
+    for (genvar other = stream + 1; other < STREAMS; other++) begin : g_pair
+      a_stream_vs_stream :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (i_st_rd_en[stream] && i_st_rd_en[other]) |-> (i_st_beam[stream] != i_st_beam[other]))
+      else $error("streams %0d and %0d both selected bank %0d", stream, other, i_st_beam[stream]);
+    end
+  end
+
+  for (genvar set = 0; set < NUM_SETS; set++) begin : g_set_assert
+    for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_beam_assert
+      for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_assert
+        a_read_write_word :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+            (ram_rd_en[set][beam][lane] && ram_wr_en[set][beam][lane])
+            |-> (ram_rd_addr[set][beam][lane] != ram_wr_addr[set][beam][lane]))
+        else
+          $error(
+              "set %0d beam %0d lane %0d read and written at %0d in one cycle",
+              set,
+              beam,
+              lane,
+              ram_wr_addr[set][beam][lane]
+          );
+      end
+    end
+  end
+`endif
+
+endmodule
