@@ -1,0 +1,776 @@
+// Register unit
+
+module blr_csr
+  import blr_pkg::*;
+#(
+    parameter int BLR_ECHO = 1,
+    parameter int BLR_RCORR = 1,
+    parameter int M_MAX = M_LIMIT
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // AXI4-Lite subordinate
+    // The protection type and the byte offset bits of each address are ignored.
+    input logic i_axil_awvalid,
+    output logic o_axil_awready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [AXIL_ADDR_W-1:0] i_axil_awaddr,
+    input logic [2:0] i_axil_awprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic i_axil_wvalid,
+    output logic o_axil_wready,
+    input logic [AXIL_DATA_W-1:0] i_axil_wdata,
+    input logic [AXIL_DATA_W/8-1:0] i_axil_wstrb,
+    output logic o_axil_bvalid,
+    input logic i_axil_bready,
+    output logic [1:0] o_axil_bresp,
+    input logic i_axil_arvalid,
+    output logic o_axil_arready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [AXIL_ADDR_W-1:0] i_axil_araddr,
+    input logic [2:0] i_axil_arprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic o_axil_rvalid,
+    input logic i_axil_rready,
+    output logic [AXIL_DATA_W-1:0] o_axil_rdata,
+    output logic [1:0] o_axil_rresp,
+
+    // Sequencer
+    output logic o_run,
+    output logic o_pend_valid,
+    output blr_frame_cfg_t o_pend,
+    input logic i_pend_take,
+    input logic i_seq_running,
+    input logic i_chain_idle,
+
+    // Events
+    input logic i_ev_frame,
+    input logic i_ev_bus_error,
+    input logic i_ev_drop,
+    input logic i_ev_overrun,
+    input logic [NUM_BEAMS-1:0] i_clip_event,
+
+    // Ring indices
+    output logic [RING_IDX_W-1:0] o_ring_rd,
+    input  logic [RING_IDX_W-1:0] i_ring_wr,
+
+    output logic o_irq
+);
+
+  localparam int STRB_W = AXIL_DATA_W / 8;
+  localparam int WORD_W = AXIL_ADDR_W - 2;
+  localparam int ARRAY_W = AXIL_ADDR_W - 5;
+  localparam int RING_LSB = 12;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+
+  // CTRL and STATUS bits
+  localparam int CTRL_GO = 0;
+  localparam int CTRL_COMMIT = 1;
+  localparam int CTRL_DIAG = 2;
+  localparam int STATUS_BUSY = 0;
+  localparam int STATUS_CHECK = 1;
+  localparam int STATUS_PENDING = 2;
+  localparam int STATUS_REJECT = 3;
+  localparam int STATUS_RUNNING = 4;
+
+  // Cycles after o_run falls before the idle inputs are trusted
+  localparam int STOP_SETTLE = 3;
+  localparam int SETTLE_W = 2;
+
+  localparam logic [WORD_W-1:0] WORD_ID = REG_ID[AXIL_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] WORD_CTRL = REG_CTRL[AXIL_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] WORD_STATUS = REG_STATUS[AXIL_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] WORD_FRAMES = REG_FRAMES[AXIL_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] WORD_DROPS = REG_DROPS[AXIL_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] WORD_OVERRUNS = REG_OVERRUNS[AXIL_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] WORD_BUS_ERRORS = REG_BUS_ERRORS[AXIL_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] WORD_IRQ_STATUS = REG_IRQ_STATUS[AXIL_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] WORD_IRQ_ENABLE = REG_IRQ_ENABLE[AXIL_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] WORD_CFG_MODE = REG_CFG_MODE[AXIL_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] WORD_CFG_PERIODS = REG_CFG_PERIODS[AXIL_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] WORD_CFG_POLY = REG_CFG_POLY[AXIL_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] WORD_CFG_PHASE = REG_CFG_PHASE[AXIL_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] WORD_WIN = REG_WIN[AXIL_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] WORD_ECHO_K = REG_ECHO_K[AXIL_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] WORD_RING_BASE = REG_RING_BASE[AXIL_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] WORD_RING_STRIDE = REG_RING_STRIDE[AXIL_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] WORD_RING_RD = REG_RING_RD[AXIL_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] WORD_RING_WR = REG_RING_WR[AXIL_ADDR_W-1:2];
+  localparam logic [ARRAY_W-1:0] ARRAY_CLIP = REG_CLIP0[AXIL_ADDR_W-1:5];
+  localparam logic [ARRAY_W-1:0] ARRAY_DELAY = REG_DELAY0[AXIL_ADDR_W-1:5];
+
+  localparam logic [AXIL_DATA_W-1:0] ID_WORD = {
+    ID_CODE, ID_VERSION, 4'd0, 4'(M_MAX), 2'd0, (BLR_RCORR != 0), (BLR_ECHO != 0)
+  };
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_START,
+    ST_RUN,
+    ST_STOP
+  } run_state_e;
+
+  // Replace the strobed bytes of a register image
+  function automatic logic [AXIL_DATA_W-1:0] apply_strobe(input logic [AXIL_DATA_W-1:0] old_word,
+                                                          input logic [AXIL_DATA_W-1:0] new_word,
+                                                          input logic [STRB_W-1:0] strobe);
+    for (int i = 0; i < STRB_W; i++) begin
+      apply_strobe[8*i+:8] = strobe[i] ? new_word[8*i+:8] : old_word[8*i+:8];
+    end
+  endfunction
+
+  // Write channels
+  logic aw_fire;
+  logic w_fire;
+  logic write_fire;
+  logic aw_full_r;
+  logic w_full_r;
+  logic b_valid_r;
+  logic [WORD_W-1:0] aw_word_r;
+  logic [AXIL_DATA_W-1:0] w_data_r;
+  logic [STRB_W-1:0] w_strb_r;
+
+  // Read channels
+  logic ar_fire;
+  logic ar_full_r;
+  logic r_valid_r;
+  logic [WORD_W-1:0] ar_word_r;
+  logic [AXIL_DATA_W-1:0] r_data_r;
+  logic [AXIL_DATA_W-1:0] rd_word;
+
+  // Write decode
+  logic wr_ctrl;
+  logic wr_frames;
+  logic wr_drops;
+  logic wr_overruns;
+  logic wr_bus_errors;
+  logic [NUM_BEAMS-1:0] wr_clip;
+  logic wr_irq_status;
+  logic wr_irq_enable;
+  logic wr_mode;
+  logic wr_periods;
+  logic wr_poly;
+  logic wr_phase;
+  logic wr_win;
+  logic wr_echo_k;
+  logic wr_ring_base;
+  logic wr_ring_stride;
+  logic [NUM_BEAMS-1:0] wr_delay;
+  logic wr_ring_rd;
+
+  // Register images
+  logic [AXIL_DATA_W-1:0] ctrl_word;
+  logic [AXIL_DATA_W-1:0] status_word;
+  logic [AXIL_DATA_W-1:0] mode_word;
+  logic [AXIL_DATA_W-1:0] periods_word;
+  logic [AXIL_DATA_W-1:0] poly_word;
+  logic [AXIL_DATA_W-1:0] phase_word;
+  logic [AXIL_DATA_W-1:0] win_word;
+  logic [AXIL_DATA_W-1:0] echo_k_word;
+  logic [AXIL_DATA_W-1:0] ring_base_word;
+  logic [AXIL_DATA_W-1:0] ring_stride_word;
+  logic [NUM_BEAMS-1:0][AXIL_DATA_W-1:0] delay_word;
+  logic [AXIL_DATA_W-1:0] irq_status_word;
+  logic [AXIL_DATA_W-1:0] irq_enable_word;
+  logic [AXIL_DATA_W-1:0] ring_rd_word;
+  logic [AXIL_DATA_W-1:0] ring_wr_word;
+
+  // Strobed write values, full words of which only the field bits are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [AXIL_DATA_W-1:0] ctrl_merged;
+  logic [AXIL_DATA_W-1:0] mode_merged;
+  logic [AXIL_DATA_W-1:0] periods_merged;
+  logic [AXIL_DATA_W-1:0] poly_merged;
+  logic [AXIL_DATA_W-1:0] phase_merged;
+  logic [AXIL_DATA_W-1:0] win_merged;
+  logic [AXIL_DATA_W-1:0] echo_k_merged;
+  logic [AXIL_DATA_W-1:0] ring_base_merged;
+  logic [AXIL_DATA_W-1:0] ring_stride_merged;
+  logic [NUM_BEAMS-1:0][AXIL_DATA_W-1:0] delay_merged;
+  logic [AXIL_DATA_W-1:0] irq_enable_merged;
+  logic [AXIL_DATA_W-1:0] ring_rd_merged;
+  logic [AXIL_DATA_W-1:0] strobed_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Staging copy; CFG_POLY bit 12 is kept for read-back only
+  blr_cfg_t staging_r;
+  blr_cfg_t staging_nxt;
+  logic poly_top_r;
+  logic poly_top_nxt;
+
+  // Check engine
+  logic commit;
+  logic check_start;
+  logic check_busy;
+  logic check_done;
+  logic check_pass;
+  blr_frame_cfg_t check_frame_cfg;
+
+  // Run control
+  run_state_e state_r;
+  run_state_e state_nxt;
+  logic [SETTLE_W-1:0] settle_r;
+  logic [SETTLE_W-1:0] settle_nxt;
+  logic go_r;
+  logic go_nxt;
+  logic run_r;
+  logic run_nxt;
+  logic start_from_idle;
+  logic start_fail;
+  logic idle_event;
+  logic reject_event;
+  logic reject_r;
+  logic reject_nxt;
+  logic pend_valid_r;
+  logic pend_valid_nxt;
+  blr_frame_cfg_t pend_r;
+  blr_frame_cfg_t pend_nxt;
+
+  // Counters
+  logic [CNT_W-1:0] frames_r;
+  logic [CNT_W-1:0] frames_nxt;
+  logic [CNT_W-1:0] drops_r;
+  logic [CNT_W-1:0] drops_nxt;
+  logic [CNT_W-1:0] overruns_r;
+  logic [CNT_W-1:0] overruns_nxt;
+  logic [CNT_W-1:0] bus_errors_r;
+  logic [CNT_W-1:0] bus_errors_nxt;
+  logic [NUM_BEAMS-1:0][CNT_W-1:0] clip_r;
+  logic [NUM_BEAMS-1:0][CNT_W-1:0] clip_nxt;
+
+  // Interrupts and ring index
+  logic [IRQ_W-1:0] irq_event;
+  logic [IRQ_W-1:0] irq_clear;
+  logic [IRQ_W-1:0] irq_status_r;
+  logic [IRQ_W-1:0] irq_status_nxt;
+  logic [IRQ_W-1:0] irq_enable_r;
+  logic [IRQ_W-1:0] irq_enable_nxt;
+  logic irq_r;
+  logic [RING_IDX_W-1:0] ring_rd_r;
+  logic [RING_IDX_W-1:0] ring_rd_nxt;
+
+  // Accept one address and one data beat, then write once the response is free
+  assign aw_fire = i_axil_awvalid && o_axil_awready;
+  assign w_fire = i_axil_wvalid && o_axil_wready;
+  assign write_fire = aw_full_r && w_full_r && !b_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_full_r <= 1'b0;
+      w_full_r  <= 1'b0;
+      b_valid_r <= 1'b0;
+    end else begin
+      if (aw_fire) begin
+        aw_full_r <= 1'b1;
+      end else if (write_fire) begin
+        aw_full_r <= 1'b0;
+      end
+
+      if (w_fire) begin
+        w_full_r <= 1'b1;
+      end else if (write_fire) begin
+        w_full_r <= 1'b0;
+      end
+
+      if (write_fire) begin
+        b_valid_r <= 1'b1;
+      end else if (i_axil_bready) begin
+        b_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_fire) begin
+      aw_word_r <= i_axil_awaddr[AXIL_ADDR_W-1:2];
+    end
+    if (w_fire) begin
+      w_data_r <= i_axil_wdata;
+      w_strb_r <= i_axil_wstrb;
+    end
+  end
+
+  // Readies are held low during reset and rise in the first cycle after it.
+  assign o_axil_awready = i_rst_n && !aw_full_r;
+  assign o_axil_wready = i_rst_n && !w_full_r;
+  assign o_axil_bvalid = i_rst_n && b_valid_r;
+  assign o_axil_bresp = RESP_OKAY;
+
+  // Take one read address, look it up in the next cycle
+  assign ar_fire = i_axil_arvalid && o_axil_arready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_full_r <= 1'b0;
+      r_valid_r <= 1'b0;
+    end else begin
+      if (ar_fire) begin
+        ar_full_r <= 1'b1;
+      end else if (ar_full_r) begin
+        ar_full_r <= 1'b0;
+      end
+
+      if (ar_full_r) begin
+        r_valid_r <= 1'b1;
+      end else if (i_axil_rready) begin
+        r_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_fire) begin
+      ar_word_r <= i_axil_araddr[AXIL_ADDR_W-1:2];
+    end
+    if (ar_full_r) begin
+      r_data_r <= rd_word;
+    end
+  end
+
+  assign o_axil_arready = i_rst_n && !ar_full_r && !r_valid_r;
+  assign o_axil_rvalid  = i_rst_n && r_valid_r;
+  assign o_axil_rdata   = r_data_r;
+  assign o_axil_rresp   = RESP_OKAY;
+
+  // Build the register images
+  always_comb begin
+    ctrl_word = '0;
+    ctrl_word[CTRL_GO] = go_r;
+    ctrl_word[CTRL_COMMIT] = check_busy;
+    ctrl_word[CTRL_DIAG] = staging_r.diag;
+
+    status_word = '0;
+    status_word[STATUS_BUSY] = (state_r == ST_RUN) || (state_r == ST_STOP);
+    status_word[STATUS_CHECK] = check_busy;
+    status_word[STATUS_PENDING] = pend_valid_r;
+    status_word[STATUS_REJECT] = reject_r;
+    status_word[STATUS_RUNNING] = i_seq_running;
+
+    mode_word = '0;
+    mode_word[3:0] = staging_r.m;
+    mode_word[11:8] = staging_r.chip_div;
+
+    periods_word = AXIL_DATA_W'(staging_r.periods);
+    poly_word = AXIL_DATA_W'({poly_top_r, staging_r.poly});
+    phase_word = AXIL_DATA_W'(staging_r.phase);
+
+    win_word = '0;
+    win_word[11:0] = staging_r.bg_lo;
+    win_word[27:16] = staging_r.bg_hi;
+
+    echo_k_word = AXIL_DATA_W'(staging_r.echo_k);
+    ring_base_word = {staging_r.ring_base, RING_LSB'(0)};
+    ring_stride_word = {staging_r.ring_stride, RING_LSB'(0)};
+
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      delay_word[b] = AXIL_DATA_W'(staging_r.delay[b]);
+    end
+
+    irq_status_word = AXIL_DATA_W'(irq_status_r);
+    irq_enable_word = AXIL_DATA_W'(irq_enable_r);
+    ring_rd_word = AXIL_DATA_W'(ring_rd_r);
+    ring_wr_word = AXIL_DATA_W'(i_ring_wr);
+  end
+
+  // Select the read data
+  always_comb begin
+    rd_word = '0;
+    unique case (ar_word_r)
+      WORD_ID: rd_word = ID_WORD;
+      WORD_CTRL: rd_word = ctrl_word;
+      WORD_STATUS: rd_word = status_word;
+      WORD_FRAMES: rd_word = frames_r;
+      WORD_DROPS: rd_word = drops_r;
+      WORD_OVERRUNS: rd_word = overruns_r;
+      WORD_BUS_ERRORS: rd_word = bus_errors_r;
+      WORD_IRQ_STATUS: rd_word = irq_status_word;
+      WORD_IRQ_ENABLE: rd_word = irq_enable_word;
+      WORD_CFG_MODE: rd_word = mode_word;
+      WORD_CFG_PERIODS: rd_word = periods_word;
+      WORD_CFG_POLY: rd_word = poly_word;
+      WORD_CFG_PHASE: rd_word = phase_word;
+      WORD_WIN: rd_word = win_word;
+      WORD_ECHO_K: rd_word = echo_k_word;
+      WORD_RING_BASE: rd_word = ring_base_word;
+      WORD_RING_STRIDE: rd_word = ring_stride_word;
+      WORD_RING_RD: rd_word = ring_rd_word;
+      WORD_RING_WR: rd_word = ring_wr_word;
+      default: begin
+        if (ar_word_r[WORD_W-1:BEAM_W] == ARRAY_CLIP) begin
+          rd_word = clip_r[ar_word_r[BEAM_W-1:0]];
+        end else if (ar_word_r[WORD_W-1:BEAM_W] == ARRAY_DELAY) begin
+          rd_word = delay_word[ar_word_r[BEAM_W-1:0]];
+        end
+      end
+    endcase
+  end
+
+  // Decode the write address
+  always_comb begin
+    wr_ctrl = write_fire && (aw_word_r == WORD_CTRL);
+    wr_frames = write_fire && (aw_word_r == WORD_FRAMES);
+    wr_drops = write_fire && (aw_word_r == WORD_DROPS);
+    wr_overruns = write_fire && (aw_word_r == WORD_OVERRUNS);
+    wr_bus_errors = write_fire && (aw_word_r == WORD_BUS_ERRORS);
+    wr_irq_status = write_fire && (aw_word_r == WORD_IRQ_STATUS);
+    wr_irq_enable = write_fire && (aw_word_r == WORD_IRQ_ENABLE);
+    wr_mode = write_fire && (aw_word_r == WORD_CFG_MODE);
+    wr_periods = write_fire && (aw_word_r == WORD_CFG_PERIODS);
+    wr_poly = write_fire && (aw_word_r == WORD_CFG_POLY);
+    wr_phase = write_fire && (aw_word_r == WORD_CFG_PHASE);
+    wr_win = write_fire && (aw_word_r == WORD_WIN);
+    wr_echo_k = write_fire && (aw_word_r == WORD_ECHO_K);
+    wr_ring_base = write_fire && (aw_word_r == WORD_RING_BASE);
+    wr_ring_stride = write_fire && (aw_word_r == WORD_RING_STRIDE);
+    wr_ring_rd = write_fire && (aw_word_r == WORD_RING_RD);
+
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      wr_clip[b] = write_fire && (aw_word_r[WORD_W-1:BEAM_W] == ARRAY_CLIP)
+          && (aw_word_r[BEAM_W-1:0] == BEAM_W'(b));
+      wr_delay[b] = write_fire && (aw_word_r[WORD_W-1:BEAM_W] == ARRAY_DELAY)
+          && (aw_word_r[BEAM_W-1:0] == BEAM_W'(b));
+    end
+  end
+
+  // Merge the strobed bytes into each writable image
+  always_comb begin
+    ctrl_merged = apply_strobe(ctrl_word, w_data_r, w_strb_r);
+    mode_merged = apply_strobe(mode_word, w_data_r, w_strb_r);
+    periods_merged = apply_strobe(periods_word, w_data_r, w_strb_r);
+    poly_merged = apply_strobe(poly_word, w_data_r, w_strb_r);
+    phase_merged = apply_strobe(phase_word, w_data_r, w_strb_r);
+    win_merged = apply_strobe(win_word, w_data_r, w_strb_r);
+    echo_k_merged = apply_strobe(echo_k_word, w_data_r, w_strb_r);
+    ring_base_merged = apply_strobe(ring_base_word, w_data_r, w_strb_r);
+    ring_stride_merged = apply_strobe(ring_stride_word, w_data_r, w_strb_r);
+    irq_enable_merged = apply_strobe(irq_enable_word, w_data_r, w_strb_r);
+    ring_rd_merged = apply_strobe(ring_rd_word, w_data_r, w_strb_r);
+    strobed_data = apply_strobe('0, w_data_r, w_strb_r);
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      delay_merged[b] = apply_strobe(delay_word[b], w_data_r, w_strb_r);
+    end
+  end
+
+  // Update the staging copy
+  always_comb begin
+    staging_nxt  = staging_r;
+    poly_top_nxt = poly_top_r;
+
+    if (wr_ctrl) begin
+      staging_nxt.diag = ctrl_merged[CTRL_DIAG];
+    end
+    if (wr_mode) begin
+      staging_nxt.m = mode_merged[3:0];
+      staging_nxt.chip_div = mode_merged[11:8];
+    end
+    if (wr_periods) begin
+      staging_nxt.periods = periods_merged[PERIODS_W-1:0];
+    end
+    if (wr_poly) begin
+      staging_nxt.poly = poly_merged[STATE_W-1:0];
+      poly_top_nxt = poly_merged[STATE_W];
+    end
+    if (wr_phase) begin
+      staging_nxt.phase = phase_merged[STATE_W-1:0];
+    end
+    if (wr_win) begin
+      staging_nxt.bg_lo = win_merged[11:0];
+      staging_nxt.bg_hi = win_merged[27:16];
+    end
+    if (wr_echo_k) begin
+      staging_nxt.echo_k = echo_k_merged[ECHO_K_W-1:0];
+    end
+    if (wr_ring_base) begin
+      staging_nxt.ring_base = ring_base_merged[AXIL_DATA_W-1:RING_LSB];
+    end
+    if (wr_ring_stride) begin
+      staging_nxt.ring_stride = ring_stride_merged[AXIL_DATA_W-1:RING_LSB];
+    end
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      if (wr_delay[b]) begin
+        staging_nxt.delay[b] = delay_merged[b][DELAY_W-1:0];
+      end
+    end
+  end
+
+  // Run the check on a snapshot that includes this cycle's write
+  assign commit = wr_ctrl && w_strb_r[0] && w_data_r[CTRL_COMMIT];
+  assign check_start = commit || start_from_idle;
+
+  blr_check #(
+      .M_MAX(M_MAX)
+  ) u_check (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (check_start),
+      .i_cfg      (staging_nxt),
+      .o_busy     (check_busy),
+      .o_done     (check_done),
+      .o_pass     (check_pass),
+      .o_frame_cfg(check_frame_cfg)
+  );
+
+  // Step the run state
+  always_comb begin
+    state_nxt = state_r;
+    settle_nxt = settle_r;
+    start_from_idle = 1'b0;
+    start_fail = 1'b0;
+    idle_event = 1'b0;
+
+    unique case (state_r)
+      ST_IDLE: begin
+        if (wr_ctrl && ctrl_merged[CTRL_GO]) begin
+          state_nxt = ST_START;
+          start_from_idle = 1'b1;
+        end
+      end
+      ST_START: begin
+        if (!go_r) begin
+          state_nxt = ST_IDLE;
+        end else if (check_done) begin
+          if (check_pass) begin
+            state_nxt = ST_RUN;
+          end else begin
+            state_nxt  = ST_IDLE;
+            start_fail = 1'b1;
+          end
+        end
+      end
+      ST_RUN: begin
+        if (!go_r) begin
+          state_nxt  = ST_STOP;
+          settle_nxt = SETTLE_W'(STOP_SETTLE);
+        end
+      end
+      ST_STOP: begin
+        if (settle_r != '0) begin
+          settle_nxt = settle_r - SETTLE_W'(1);
+        end else if (!i_seq_running && i_chain_idle) begin
+          idle_event = 1'b1;
+          if (go_r) begin
+            state_nxt = ST_START;
+            start_from_idle = 1'b1;
+          end else begin
+            state_nxt = ST_IDLE;
+          end
+        end
+      end
+      default: state_nxt = ST_IDLE;
+    endcase
+
+    run_nxt = state_nxt == ST_RUN;
+  end
+
+  // Apply GO writes and a failed start
+  always_comb begin
+    go_nxt = go_r;
+    if (wr_ctrl) begin
+      go_nxt = ctrl_merged[CTRL_GO];
+    end
+    if (start_fail) begin
+      go_nxt = 1'b0;
+    end
+  end
+
+  // Take the check result
+  always_comb begin
+    pend_valid_nxt = pend_valid_r;
+    pend_nxt = pend_r;
+    reject_nxt = reject_r;
+    reject_event = 1'b0;
+
+    if (i_pend_take) begin
+      pend_valid_nxt = 1'b0;
+    end
+    if (check_done) begin
+      if (check_pass) begin
+        pend_valid_nxt = 1'b1;
+        pend_nxt = check_frame_cfg;
+        reject_nxt = 1'b0;
+      end else begin
+        reject_nxt   = 1'b1;
+        reject_event = 1'b1;
+      end
+    end
+  end
+
+  // Count events; a clear in the cycle of an event keeps the event
+  always_comb begin
+    frames_nxt = (wr_frames ? '0 : frames_r) + CNT_W'(i_ev_frame);
+    drops_nxt = (wr_drops ? '0 : drops_r) + CNT_W'(i_ev_drop);
+    overruns_nxt = (wr_overruns ? '0 : overruns_r) + CNT_W'(i_ev_overrun);
+    bus_errors_nxt = (wr_bus_errors ? '0 : bus_errors_r) + CNT_W'(i_ev_bus_error);
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      clip_nxt[b] = (wr_clip[b] ? '0 : clip_r[b]) + CNT_W'(i_clip_event[b]);
+    end
+  end
+
+  // Update interrupts and the read index; a new event wins over a clear
+  always_comb begin
+    irq_event = '0;
+    irq_event[IRQ_FRAME] = i_ev_frame;
+    irq_event[IRQ_BUS_ERROR] = i_ev_bus_error;
+    irq_event[IRQ_DROP] = i_ev_drop;
+    irq_event[IRQ_OVERRUN] = i_ev_overrun;
+    irq_event[IRQ_REJECT] = reject_event;
+    irq_event[IRQ_IDLE] = idle_event;
+
+    irq_clear = wr_irq_status ? strobed_data[IRQ_W-1:0] : '0;
+    irq_status_nxt = (irq_status_r & ~irq_clear) | irq_event;
+    irq_enable_nxt = wr_irq_enable ? irq_enable_merged[IRQ_W-1:0] : irq_enable_r;
+    ring_rd_nxt = wr_ring_rd ? ring_rd_merged[RING_IDX_W-1:0] : ring_rd_r;
+  end
+
+  // Control registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+      settle_r <= '0;
+      go_r <= 1'b0;
+      run_r <= 1'b0;
+      reject_r <= 1'b0;
+      pend_valid_r <= 1'b0;
+      irq_status_r <= '0;
+      irq_enable_r <= '0;
+      irq_r <= 1'b0;
+      ring_rd_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      settle_r <= settle_nxt;
+      go_r <= go_nxt;
+      run_r <= run_nxt;
+      reject_r <= reject_nxt;
+      pend_valid_r <= pend_valid_nxt;
+      irq_status_r <= irq_status_nxt;
+      irq_enable_r <= irq_enable_nxt;
+      irq_r <= |(irq_status_nxt & irq_enable_nxt);
+      ring_rd_r <= ring_rd_nxt;
+    end
+  end
+
+  // Staging copy and counters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      staging_r.m <= RST_M;
+      staging_r.chip_div <= RST_CHIP_DIV;
+      staging_r.periods <= RST_PERIODS;
+      staging_r.poly <= RST_POLY[STATE_W-1:0];
+      staging_r.phase <= '0;
+      staging_r.bg_lo <= RST_BG_LO;
+      staging_r.bg_hi <= RST_BG_HI;
+      staging_r.echo_k <= RST_ECHO_K;
+      staging_r.delay <= '0;
+      staging_r.diag <= 1'b0;
+      staging_r.ring_base <= '0;
+      staging_r.ring_stride <= RST_RING_STRIDE;
+      poly_top_r <= RST_POLY[STATE_W];
+      frames_r <= '0;
+      drops_r <= '0;
+      overruns_r <= '0;
+      bus_errors_r <= '0;
+      clip_r <= '0;
+    end else begin
+      staging_r <= staging_nxt;
+      poly_top_r <= poly_top_nxt;
+      frames_r <= frames_nxt;
+      drops_r <= drops_nxt;
+      overruns_r <= overruns_nxt;
+      bus_errors_r <= bus_errors_nxt;
+      clip_r <= clip_nxt;
+    end
+  end
+
+  // Pending copy, cleared so that nothing downstream sees unknown fields
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_r <= '0;
+    end else begin
+      pend_r <= pend_nxt;
+    end
+  end
+
+  assign o_run = run_r;
+  assign o_pend_valid = pend_valid_r;
+  assign o_pend = pend_r;
+  assign o_ring_rd = ring_rd_r;
+  assign o_irq = i_rst_n && irq_r;
+
+  // Assertions
+  // Verible splits system calls inside properties, so this block keeps its own layout.
+  // verilog_format: off
+  property p_aw_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_axil_awvalid && !o_axil_awready |=> i_axil_awvalid && $stable(i_axil_awaddr);
+  endproperty
+  a_aw_stable :
+  assert property (p_aw_stable);
+
+  property p_w_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_axil_wvalid && !o_axil_wready |=> i_axil_wvalid && $stable(i_axil_wdata)
+        && $stable(i_axil_wstrb);
+  endproperty
+  a_w_stable :
+  assert property (p_w_stable);
+
+  property p_ar_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_axil_arvalid && !o_axil_arready |=> i_axil_arvalid && $stable(i_axil_araddr);
+  endproperty
+  a_ar_stable :
+  assert property (p_ar_stable);
+
+  property p_b_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_axil_bvalid && !i_axil_bready |=> o_axil_bvalid && $stable(o_axil_bresp);
+  endproperty
+  a_b_stable :
+  assert property (p_b_stable);
+
+  property p_r_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_axil_rvalid && !i_axil_rready |=> o_axil_rvalid && $stable(o_axil_rdata)
+        && $stable(o_axil_rresp);
+  endproperty
+  a_r_stable :
+  assert property (p_r_stable);
+
+  property p_one_write_response;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    write_fire |-> !b_valid_r;
+  endproperty
+  a_one_write_response :
+  assert property (p_one_write_response);
+
+  property p_one_read_response;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    ar_fire |-> !ar_full_r && !r_valid_r;
+  endproperty
+  a_one_read_response :
+  assert property (p_one_read_response);
+
+  property p_run_after_pass;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    !o_run ##1 o_run |-> o_pend_valid && $past(check_done && check_pass);
+  endproperty
+  a_run_after_pass :
+  assert property (p_run_after_pass);
+
+  property p_run_state;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_run |-> state_r == ST_RUN;
+  endproperty
+  a_run_state :
+  assert property (p_run_state);
+
+  property p_irq_event_kept;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    irq_event != '0 |=> (irq_status_r & $past(irq_event)) == $past(irq_event);
+  endproperty
+  a_irq_event_kept :
+  assert property (p_irq_event_kept);
+  // verilog_format: on
+
+endmodule

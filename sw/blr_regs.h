@@ -1,0 +1,168 @@
+/* Bichir-LRP registers and record layout */
+
+#ifndef BLR_REGS_H
+#define BLR_REGS_H
+
+/* Register offsets */
+#define BLR_REG_ID 0x000u
+#define BLR_REG_CTRL 0x004u
+#define BLR_REG_STATUS 0x008u
+#define BLR_REG_FRAMES 0x00Cu
+#define BLR_REG_DROPS 0x010u
+#define BLR_REG_OVERRUNS 0x014u
+#define BLR_REG_BUS_ERRORS 0x018u
+#define BLR_REG_CLIP(b) (0x020u + 4u * (b))
+#define BLR_REG_IRQ_STATUS 0x040u
+#define BLR_REG_IRQ_ENABLE 0x044u
+#define BLR_REG_CFG_MODE 0x080u
+#define BLR_REG_CFG_PERIODS 0x084u
+#define BLR_REG_CFG_POLY 0x088u
+#define BLR_REG_CFG_PHASE 0x08Cu
+#define BLR_REG_WIN 0x090u
+#define BLR_REG_ECHO_K 0x094u
+#define BLR_REG_RING_BASE 0x098u
+#define BLR_REG_RING_STRIDE 0x09Cu
+#define BLR_REG_DELAY(b) (0x0A0u + 4u * (b))
+#define BLR_REG_RING_RD 0x0C0u
+#define BLR_REG_RING_WR 0x0C4u
+
+/* ID */
+#define BLR_ID_CODE 0xB1C4u
+#define BLR_ID_CODE_SHIFT 16
+#define BLR_ID_CODE_MASK 0xFFFF0000u
+#define BLR_ID_VERSION 1u
+#define BLR_ID_VERSION_SHIFT 12
+#define BLR_ID_VERSION_MASK 0x0000F000u
+#define BLR_ID_M_MAX_SHIFT 4
+#define BLR_ID_M_MAX_MASK 0x000000F0u
+#define BLR_ID_RCORR (1u << 1)
+#define BLR_ID_ECHO (1u << 0)
+
+/* CTRL */
+#define BLR_CTRL_GO (1u << 0)
+#define BLR_CTRL_COMMIT (1u << 1)
+#define BLR_CTRL_DIAG (1u << 2)
+
+/* STATUS */
+#define BLR_STATUS_BUSY (1u << 0)
+#define BLR_STATUS_CHECK (1u << 1)
+#define BLR_STATUS_PENDING (1u << 2)
+#define BLR_STATUS_REJECT (1u << 3)
+#define BLR_STATUS_RUNNING (1u << 4)
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define BLR_IRQ_FRAME (1u << 0)
+#define BLR_IRQ_BUS_ERROR (1u << 1)
+#define BLR_IRQ_DROP (1u << 2)
+#define BLR_IRQ_OVERRUN (1u << 3)
+#define BLR_IRQ_REJECT (1u << 4)
+#define BLR_IRQ_IDLE (1u << 5)
+#define BLR_IRQ_MASK 0x0000003Fu
+
+/* Staged fields */
+#define BLR_CFG_MODE_M_SHIFT 0
+#define BLR_CFG_MODE_M_MASK 0x0000000Fu
+#define BLR_CFG_MODE_CHIP_DIV_SHIFT 8
+#define BLR_CFG_MODE_CHIP_DIV_MASK 0x00000F00u
+#define BLR_CFG_PERIODS_MASK 0x0001FFFFu
+#define BLR_CFG_POLY_MASK 0x00001FFFu
+#define BLR_CFG_PHASE_MASK 0x00000FFFu
+#define BLR_WIN_BG_LO_SHIFT 0
+#define BLR_WIN_BG_LO_MASK 0x00000FFFu
+#define BLR_WIN_BG_HI_SHIFT 16
+#define BLR_WIN_BG_HI_MASK 0x0FFF0000u
+#define BLR_ECHO_K_MASK 0x00000FFFu
+#define BLR_RING_BASE_MASK 0xFFFFF000u
+#define BLR_RING_STRIDE_MASK 0xFFFFF000u
+#define BLR_DELAY_MASK 0x0000003Fu
+
+/* Ring indices */
+#define BLR_RING_RD_MASK 0x0000001Fu
+#define BLR_RING_WR_MASK 0x0000001Fu
+
+/* Reset values */
+#define BLR_RST_CTRL 0x00000000u
+#define BLR_RST_CFG_MODE 0x0000010Cu
+#define BLR_RST_CFG_PERIODS 64u
+#define BLR_RST_CFG_POLY 0x00001053u
+#define BLR_RST_CFG_PHASE 0u
+#define BLR_RST_WIN ((4094u << BLR_WIN_BG_HI_SHIFT) | 3840u)
+#define BLR_RST_ECHO_K 96u
+#define BLR_RST_RING_BASE 0x00000000u
+#define BLR_RST_RING_STRIDE 0x00041000u
+#define BLR_RST_DELAY 0u
+
+/* Limits of the configuration check */
+#define BLR_M_MIN 7u
+#define BLR_M_LIMIT 12u
+#define BLR_PERIODS_MAX 65536u
+#define BLR_ENTRY_BYTES 0x41000u
+#define BLR_RING_ENTRIES 16u
+#define BLR_RING_INDEX_MOD 32u
+
+/* Entry layout, byte offsets from the start of an entry */
+#define BLR_DESC_OFF 0x0000u
+#define BLR_DESC_BYTES 16u
+#define BLR_HDR_OFF(b) (0x0080u + 0x80u * (b))
+#define BLR_HDR_BYTES 128u
+#define BLR_PROF_OFF(b) (0x1000u + 0x8000u * (b))
+#define BLR_PROF_WORD_BYTES 8u
+#define BLR_DIAG_SAMPLE_BYTES 2u
+#define BLR_DIAG_SAMPLE_MASK 0x0FFFu
+
+/* Descriptor word 0 */
+#define BLR_DESC0_FRAME_MASK 0x00000000FFFFFFFFull
+#define BLR_DESC0_VALID (1ull << 32)
+#define BLR_DESC0_ERROR (1ull << 33)
+#define BLR_DESC0_DIAG (1ull << 34)
+#define BLR_DESC0_M_SHIFT 40
+#define BLR_DESC0_M_MASK (0xFull << 40)
+#define BLR_DESC0_CHIP_DIV_SHIFT 48
+#define BLR_DESC0_CHIP_DIV_MASK (0xFull << 48)
+
+/* Descriptor word 1 */
+#define BLR_DESC1_PERIODS_MASK 0x000000000001FFFFull
+#define BLR_DESC1_BG_LO_SHIFT 32
+#define BLR_DESC1_BG_LO_MASK (0xFFFull << 32)
+#define BLR_DESC1_BG_HI_SHIFT 48
+#define BLR_DESC1_BG_HI_MASK (0xFFFull << 48)
+
+/* Beam header words */
+#define BLR_HDR_WORDS 16u
+#define BLR_HDR_WORD_INFO 0u
+#define BLR_HDR_WORD_MEAN_INT 1u
+#define BLR_HDR_WORD_MEAN_FRAC 2u
+#define BLR_HDR_WORD_NOISE_INT 3u
+#define BLR_HDR_WORD_NOISE_FRAC 4u
+#define BLR_HDR_WORD_ECHO(j) (8u + (j))
+#define BLR_HDR_MAX_ECHOES 4u
+#define BLR_HDR_FRAC_BITS 40
+#define BLR_HDR_FRAC_MASK 0x000000FFFFFFFFFFull
+
+/* Beam header word 0 */
+#define BLR_HDR0_E1_SHIFT 0
+#define BLR_HDR0_E1_MASK 0x00000000000000FFull
+#define BLR_HDR0_E2_SHIFT 8
+#define BLR_HDR0_E2_MASK 0x000000000000FF00ull
+#define BLR_HDR0_ECHOES_SHIFT 16
+#define BLR_HDR0_ECHOES_MASK 0x0000000000070000ull
+#define BLR_HDR0_BEAM_SHIFT 24
+#define BLR_HDR0_BEAM_MASK 0x0000000007000000ull
+#define BLR_HDR0_CLIP_SHIFT 32
+#define BLR_HDR0_CLIP_MASK 0x0FFFFFFF00000000ull
+
+/* Echo words */
+#define BLR_ECHO_LAG_SHIFT 0
+#define BLR_ECHO_LAG_MASK 0x0000000000000FFFull
+#define BLR_ECHO_OFF_SHIFT 16
+#define BLR_ECHO_OFF_MASK 0x00000000FFFF0000ull
+#define BLR_ECHO_AMP_SHIFT 32
+#define BLR_ECHO_AMP_MASK 0xFFFFFFFF00000000ull
+
+/* Profile words */
+#define BLR_PROF_M1_SHIFT 0
+#define BLR_PROF_M1_MASK 0x00000000FFFFFFFFull
+#define BLR_PROF_M2_SHIFT 32
+#define BLR_PROF_M2_MASK 0xFFFFFFFF00000000ull
+
+#endif
