@@ -172,8 +172,9 @@ MHz). DELAY[b] is the fixed distance offset of each beam (Fully digital
 intensity modulated LIDAR, section 5.1).
 
 Each frame therefore places exactly ``PERIODS x N x D`` samples of every beam,
-each in one bin. A sample equal to 0 or 4095 that is accumulated counts as
-clipped.
+each in one bin. A sample equal to 0 or 4095 that the receive rule assigns to
+a frame counts as clipped, in an overrun frame too, and in a diagnostic frame
+also past the captured samples.
 
 Correlation
 ~~~~~~~~~~~
@@ -372,7 +373,7 @@ copy of the frame configuration.
      - 31:0
      - RO, clear
      - 0
-     - clipped accumulated samples of beam ``b``, wrapping
+     - clipped samples of beam ``b``, wrapping
    * - 0x040
      - IRQ_STATUS
      - 5:0
