@@ -11,6 +11,7 @@ blr_accum.sv
 blr_fmt_xform.sv
 blr_fmt_stream.sv
 blr_fmt.sv
+blr_echo_div.sv
 blr_echo.sv
 blr_post_acc.sv
 blr_post_mul.sv

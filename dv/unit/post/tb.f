@@ -8,6 +8,7 @@
 ../../../rtl/blr_post_window.sv
 ../../../rtl/blr_post_full.sv
 ../../../rtl/blr_post_out.sv
+../../../rtl/blr_echo_div.sv
 ../../../rtl/blr_echo.sv
 ../../../rtl/blr_post.sv
 blr_post_tb.sv
