@@ -1,0 +1,126 @@
+# Bichir-LRP build and test
+
+ROOT := $(abspath .)
+BUILD := $(ROOT)/build
+RTL_F := $(ROOT)/rtl/blr.f
+
+include tools/tools.mk
+
+# Shipped builds: name and top-level parameters
+BUILDS := full noecho norcorr
+PARAMS_full :=
+PARAMS_noecho := -GBLR_ECHO=0
+PARAMS_norcorr := -GBLR_RCORR=0
+
+VERILATOR ?= verilator
+SLANG ?= slang
+PYTEST ?= $(PYTHON) -m pytest
+
+DV := $(ROOT)/dv
+CHECK_RESULTS := $(PYTHON) $(DV)/tests/run_check.py
+PY_PATH := $(DV):$(DV)/model:$(DV)/tests
+
+.PHONY: all lint elab test test-model test-unit test-top test-long clean
+
+all: lint elab test
+
+# Lint every shipped build
+lint: $(addprefix lint-,$(BUILDS))
+	@echo "lint: all builds clean"
+
+lint-%:
+	@echo "lint: build $* (Verilator)"
+	$(VERILATOR) --lint-only -Wall --top-module blr_top rtl/blr_lint.vlt -F $(RTL_F) $(PARAMS_$*)
+	@echo "lint: build $* (slang)"
+	$(SLANG) -q --top blr_top -F $(RTL_F) $(PARAMS_$*)
+
+# Synthesis lint of every shipped build
+elab: $(addprefix elab-,$(BUILDS))
+	@echo "elab: all builds clean"
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: build $*"
+	$(call synth_lint,blr_top,$(RTL_F),$(PARAMS_$*)) > $(BUILD)/elab/$*.log 2>&1 || { tail -n 30 $(BUILD)/elab/$*.log; exit 1; }
+	@tail -n 5 $(BUILD)/elab/$*.log
+
+# Tests: one simulator run per test group, side by side under make -j.
+# Each run leaves its results file, log and exit status in its own folder, and
+# test-summary fails on any failed or missing result, failed assertion or
+# simulator error.
+RUNS := $(BUILD)/runs
+
+FMT_TESTS := degrees delta_background windows backpressure back_to_back drop diag \
+  reset_recovery random_mix
+TOP_TESTS := single_echo background beam_delays random_profiles bus_stalls adc_gaps \
+  registers go_stop ring_full irq_handler reset_midway references guard_on_change \
+  diag_capture restart_guard bus_error go_toggle long_m12_frame
+OPTION_TESTS := single_echo random_profiles registers references
+
+RUN_NAMES := unit-post unit-dma \
+  $(addprefix fmt-,$(FMT_TESTS)) \
+  $(addprefix full-,$(TOP_TESTS)) \
+  $(addprefix noecho-,$(OPTION_TESTS)) \
+  $(addprefix norcorr-,$(OPTION_TESTS))
+
+test: test-model
+	@rm -rf $(RUNS)
+	@$(MAKE) --no-print-directory $(addprefix $(RUNS)/,$(addsuffix /status,$(RUN_NAMES)))
+	@$(MAKE) --no-print-directory test-summary
+
+test-model:
+	@echo "test: reference model"
+	cd $(DV)/model && $(PYTEST) -q -p no:cacheprovider test_model.py
+
+test-summary:
+	@$(CHECK_RESULTS) --known $(DV)/known_issues.txt $(addprefix $(RUNS)/,$(RUN_NAMES))
+
+# Run one group: $(1) folder, $(2) wrapper, $(3) test module, $(4) file list,
+# $(5) python path, $(6) test filter, $(7) simulator arguments
+define run_group
+@echo "test: $(notdir $(1)) started"
+@mkdir -p $(1)
+@( export COCOTB_TEST_FILTER='$(6)'; $(call sim_cocotb,$(1),$(2),$(3),$(4),$(5),$(7)) ) \
+  > $(1)/sim.log 2>&1 </dev/null; echo $$? > $(1)/status.tmp
+@mv $(1)/status.tmp $(1)/status
+@echo "test: $(notdir $(1)) finished, simulator status $$(cat $(1)/status)"
+endef
+
+$(RUNS)/unit-%/status:
+	$(call run_group,$(RUNS)/unit-$*,blr_$*_tb,test_$*,$(DV)/unit/$*/tb.f,$(PY_PATH):$(DV)/unit/$*,.,)
+
+$(RUNS)/fmt-%/status:
+	$(call run_group,$(RUNS)/fmt-$*,blr_fmt_tb,test_fmt,$(DV)/unit/fmt/tb.f,$(PY_PATH):$(DV)/unit/fmt,test_fmt\.test_$*\b,)
+
+$(RUNS)/full-%/status:
+	$(call run_group,$(RUNS)/full-$*,blr_tb_top,test_top,$(TOP_TB_F),$(PY_PATH),test_top\.test_$*$$,$(PARAMS_full))
+
+$(RUNS)/noecho-%/status:
+	$(call run_group,$(RUNS)/noecho-$*,blr_tb_top,test_top,$(TOP_TB_F),$(PY_PATH),test_top\.test_$*$$,$(PARAMS_noecho))
+
+$(RUNS)/norcorr-%/status:
+	$(call run_group,$(RUNS)/norcorr-$*,blr_tb_top,test_top,$(TOP_TB_F),$(PY_PATH),test_top\.test_$*$$,$(PARAMS_norcorr))
+
+TOP_TB_F := $(DV)/tb/blr_tb.f
+
+clean:
+	rm -rf $(BUILD)
+
+# Synthesis at the slow corner, full size and unit by unit
+SYNTH_SDC := $(ROOT)/syn/blr_top.sdc
+SYNTH_UNITS := seq ingest accum banks fmt post dma csr
+SYNTH_MACROS_banks := --macro fakeregfile_128x64=512
+
+.PHONY: synth synth-units
+
+synth:
+	@echo "synth: blr_top, M_MAX = 12, echo and range correction on"
+	@$(call synth,blr_top,$(RTL_F),$(BUILD)/synth/blr_top,$(SYNTH_SDC),M_MAX=12 BLR_ECHO=1 BLR_RCORR=1)
+	@$(SYNTH_REPORT) --macro fakeregfile_128x64=512 $(BUILD)/synth/blr_top
+
+synth-units: $(addprefix synth-unit-,$(SYNTH_UNITS))
+
+synth-unit-%:
+	@echo "synth: unit blr_$*"
+	@$(call synth,blr_$*,$(RTL_F),$(BUILD)/synth/blr_$*,$(SYNTH_SDC),)
+	@$(SYNTH_REPORT) --paths 1 $(SYNTH_MACROS_$*) $(BUILD)/synth/blr_$*

@@ -1,0 +1,15 @@
+# Bichir-LRP timing constraints, ASAP7 (times in ps)
+
+set clock_period 2222
+set io_max 600
+set io_min 40
+
+create_clock -name clk -period $clock_period [get_ports i_clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Inputs and outputs with separate minimum and maximum delays
+set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
+set_input_delay -clock clk -max $io_max $data_inputs
+set_input_delay -clock clk -min $io_min $data_inputs
+set_output_delay -clock clk -max $io_max [all_outputs]
+set_output_delay -clock clk -min $io_min [all_outputs]

@@ -1,0 +1,36 @@
+# Bichir-LRP layout on ASAP7 at reduced size
+
+export PLATFORM = asap7
+export DESIGN_NAME = blr_top
+export DESIGN_NICKNAME = blr
+
+BLR_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+BLR_RTL_DIR := $(abspath $(BLR_SYN_DIR)/../rtl)
+
+# Sources in the order of the file list
+export VERILOG_FILES = $(addprefix $(BLR_RTL_DIR)/,$(shell sed -e 's@//.*@@' $(BLR_RTL_DIR)/blr.f))
+export VERILOG_DEFINES = -D BLR_ASAP7_MACROS
+export VERILOG_TOP_PARAMS = M_MAX 10 BLR_ECHO 1 BLR_RCORR 1
+export SDC_FILE = $(BLR_SYN_DIR)/blr_top.sdc
+
+# Register-file macros of the bank lanes
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY = 0.60
+
+# Leave the reset untimed until placement has buffered it
+export PRE_FLOORPLAN_TCL = $(BLR_SYN_DIR)/layout_reset_untimed.tcl
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(BLR_SYN_DIR)/layout_reset_timed.tcl
+export PRE_CTS_TCL = $(BLR_SYN_DIR)/layout_reset_timed.tcl
