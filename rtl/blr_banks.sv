@@ -101,14 +101,10 @@ module blr_banks
             ram_rd_en[set][beam][lane]   = i_acc_rd_en && (acc_rd_lane == LANE_W'(lane));
             ram_rd_addr[set][beam][lane] = lane_addr(i_acc_rd_addr);
             ram_wr_en[set][beam][lane]   = i_acc_wr_en && (acc_wr_lane == LANE_W'(lane));
-            ram_wr_addr[set][beam][lane] = lane_addr(i_acc_wr_addr);
-            ram_wr_data[set][beam][lane] = i_acc_wr_data[beam];
           end else if (xf_sel[set][beam]) begin
             ram_rd_en[set][beam][lane]   = i_xf_rd_en[lane];
             ram_rd_addr[set][beam][lane] = i_xf_rd_addr[lane];
             ram_wr_en[set][beam][lane]   = i_xf_wr_en[lane];
-            ram_wr_addr[set][beam][lane] = i_xf_wr_addr[lane];
-            ram_wr_data[set][beam][lane] = i_xf_wr_data[lane];
           end else begin
             // Streams only read, and at most one names a bank
             ram_rd_en[set][beam][lane]   = 1'b0;
@@ -121,9 +117,27 @@ module blr_banks
                 ram_rd_addr[set][beam][lane] |= lane_addr(i_st_rd_addr[stream]);
               end
             end
-            ram_wr_en[set][beam][lane]   = 1'b0;
+            ram_wr_en[set][beam][lane] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Steer write address and data by the owner bit alone
+  // A write enable needs the accumulator's decode on a set whose owner bit is clear and the
+  // transform's on one whose bit is set, so every enabled write sees the same address and data as
+  // with the full decode. The bit then reaches the 256 macros of a set without the compares.
+  always_comb begin
+    for (int set = 0; set < NUM_SETS; set++) begin
+      for (int beam = 0; beam < NUM_BEAMS; beam++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (i_set_chain[set]) begin
             ram_wr_addr[set][beam][lane] = i_xf_wr_addr[lane];
             ram_wr_data[set][beam][lane] = i_xf_wr_data[lane];
+          end else begin
+            ram_wr_addr[set][beam][lane] = lane_addr(i_acc_wr_addr);
+            ram_wr_data[set][beam][lane] = i_acc_wr_data[beam];
           end
         end
       end

@@ -29,8 +29,8 @@ module blr_fmt_xform
   localparam int GROUP_SHIFT = 2;
   localparam int SUM_W = XF_W + 1;
 
-  // Read enable to write takes the bank latency plus the butterfly register
-  localparam int XF_LAT = BANK_RD_LAT + 1;
+  // Read enable to write takes the bank latency, the operand register and the butterfly register
+  localparam int XF_LAT = BANK_RD_LAT + 2;
   localparam int DRAIN_W = 2;
 
   typedef enum logic [1:0] {
@@ -95,7 +95,7 @@ module blr_fmt_xform
   logic [BANK_RD_LAT-1:0] pipe_skip_r;
   logic [BANK_RD_LAT-1:0] pipe_last_r;
 
-  // Butterflies
+  // Operand selection
   logic bf_valid;
   bfly_mode_e bf_mode;
   logic bf_parity;
@@ -104,8 +104,18 @@ module blr_fmt_xform
   logic [LANES-1:0][XF_W-1:0] bf_in;
   logic [LANES-1:0][XF_W-1:0] bf_partner;
   logic [LANES-1:0] bf_upper;
-  logic [LANES-1:0][SUM_W-1:0] bf_sum;
   logic [LANES-1:0] bf_store;
+
+  // Operand stage
+  logic op_valid_r;
+  logic op_last_r;
+  logic [LANES-1:0] op_store_r;
+  logic [LANE_ADDR_W-1:0] op_lo_addr_r;
+  logic [LANE_ADDR_W-1:0] op_hi_addr_r;
+  logic [LANES-1:0][XF_W-1:0] op_own_r;
+  logic [LANES-1:0][XF_W-1:0] op_partner_r;
+  logic [LANES-1:0] op_upper_r;
+  logic [LANES-1:0][SUM_W-1:0] op_sum;
 
   // Write stage
   logic wr_valid_r;
@@ -117,7 +127,8 @@ module blr_fmt_xform
 
   // Step through beams, passes and groups
   // Every pass visits its groups in address order. The first groups of a pass then read words that
-  // the previous pass wrote at least five cycles earlier, so passes follow each other without a stall.
+  // the previous pass wrote at least four cycles earlier, so passes follow each other without a
+  // stall.
   assign issue = (state_r == XF_ISSUE);
   assign group_end = (group_r == group_last_r);
   assign pass_end = (pass_r == pass_last_r);
@@ -278,9 +289,7 @@ module blr_fmt_xform
   assign bf_zero   = pipe_zero_r[BANK_RD_LAT-1];
   assign bf_skip   = pipe_skip_r[BANK_RD_LAT-1];
 
-  // Pair the lanes and add
-  // The lower word of each pair takes a + b and the upper word a - b, formed as partner minus own
-  // with one adder per lane.
+  // Pair the lanes
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       bf_in[lane] = ((lane == 0) && bf_zero) ? '0 : i_xf_rd_data[lane];
@@ -300,10 +309,42 @@ module blr_fmt_xform
           bf_upper[lane]   = lane[LANE_W-1] ^ bf_parity;
         end
       endcase
-      bf_sum[lane] = {bf_partner[lane][XF_W-1], bf_partner[lane]}
-          + ({bf_in[lane][XF_W-1], bf_in[lane]} ^ {SUM_W{bf_upper[lane]}})
-          + SUM_W'(bf_upper[lane]);
       bf_store[lane] = !((lane == 0) && bf_skip);
+    end
+  end
+
+  // Register the operands
+  // The read data cross from the banks, so the adders start from a register of their own.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      op_valid_r <= 1'b0;
+      op_last_r  <= 1'b0;
+      op_store_r <= '0;
+    end else begin
+      op_valid_r <= bf_valid;
+      op_last_r  <= bf_valid && pipe_last_r[BANK_RD_LAT-1];
+      op_store_r <= bf_valid ? bf_store : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (bf_valid) begin
+      op_lo_addr_r <= pipe_lo_addr_r[BANK_RD_LAT-1];
+      op_hi_addr_r <= pipe_hi_addr_r[BANK_RD_LAT-1];
+      op_own_r     <= bf_in;
+      op_partner_r <= bf_partner;
+      op_upper_r   <= bf_upper;
+    end
+  end
+
+  // Add
+  // The lower word of each pair takes a + b and the upper word a - b, formed as partner minus own
+  // with one adder per lane.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      op_sum[lane] = {op_partner_r[lane][XF_W-1], op_partner_r[lane]}
+          + ({op_own_r[lane][XF_W-1], op_own_r[lane]} ^ {SUM_W{op_upper_r[lane]}})
+          + SUM_W'(op_upper_r[lane]);
     end
   end
 
@@ -314,18 +355,18 @@ module blr_fmt_xform
       wr_last_r <= 1'b0;
       wr_en_r <= '0;
     end else begin
-      wr_valid_r <= bf_valid;
-      wr_last_r <= bf_valid && pipe_last_r[BANK_RD_LAT-1];
-      wr_en_r <= bf_valid ? bf_store : '0;
+      wr_valid_r <= op_valid_r;
+      wr_last_r <= op_last_r;
+      wr_en_r <= op_store_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (bf_valid) begin
-      wr_lo_addr_r <= pipe_lo_addr_r[BANK_RD_LAT-1];
-      wr_hi_addr_r <= pipe_hi_addr_r[BANK_RD_LAT-1];
+    if (op_valid_r) begin
+      wr_lo_addr_r <= op_lo_addr_r;
+      wr_hi_addr_r <= op_hi_addr_r;
       for (int lane = 0; lane < LANES; lane++) begin
-        wr_data_r[lane] <= bf_sum[lane][XF_W-1:0];
+        wr_data_r[lane] <= op_sum[lane][XF_W-1:0];
       end
     end
   end
@@ -339,7 +380,7 @@ module blr_fmt_xform
   assign o_xf_wr_en = wr_en_r;
   assign o_xf_wr_data = wr_data_r;
   assign o_beam_done = wr_last_r;
-  assign o_busy = (state_r != XF_IDLE) || rd_valid_r || (|pipe_valid_r) || wr_valid_r;
+  assign o_busy = (state_r != XF_IDLE) || rd_valid_r || (|pipe_valid_r) || op_valid_r || wr_valid_r;
   assign o_xf_active = o_busy;
 
 `ifndef SYNTHESIS
@@ -380,7 +421,7 @@ module blr_fmt_xform
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_assert
     a_no_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (bf_valid && bf_store[lane]) |-> (bf_sum[lane][XF_W] == bf_sum[lane][XF_W-1]))
+        (op_valid_r && op_store_r[lane]) |-> (op_sum[lane][XF_W] == op_sum[lane][XF_W-1]))
     else $error("butterfly overflow in lane %0d", lane);
 
     a_read_write_word :

@@ -64,33 +64,59 @@ module blr_seq
     pattern_bit = sum >= (PATTERN_W + 1)'(PATTERN_LAST);
   endfunction
 
+  // Emitter position
+  typedef struct packed {
+    seg_e seg;
+    logic stop;
+    logic [STATE_W-1:0] state;
+    logic [DIV_W-1:0] div;
+    logic [STATE_W-1:0] chip;
+    logic [PERIODS_W-1:0] period;
+    logic [LENGTH_W-1:0] guard_left;
+    logic [PATTERN_W-1:0] pattern_position;
+    logic [PATTERN_W-1:0] pattern_group;
+  } emitter_t;
+
+  // Reference position
+  typedef struct packed {
+    logic in_frame;
+    logic [M_W-1:0] m;
+    logic [CHIP_DIV_W-1:0] chip_div;
+    logic [STATE_W-1:0] poly;
+    logic [STATE_W-1:0] start_state;
+    logic [STATE_W-1:0] state;
+    logic [DIV_W-1:0] div;
+    logic [STATE_W-1:0] chip;
+    logic [PERIODS_W-1:0] period;
+    logic first_period;
+  } ref_pos_t;
+
   // Emitter side
-  seg_e seg_r, seg_nxt;
-  logic stop_r, stop_nxt;
+  emitter_t emitter_r, emitter_nxt;
+  emitter_t emitter_hold;
+  emitter_t emitter_load;
+  emitter_t emitter_step;
+  emitter_t emitter_sample;
   blr_cfg_t active_cfg_r, active_cfg_nxt;
   blr_derived_t active_drv_r, active_drv_nxt;
   logic [LENGTH_W-1:0] active_length_r, active_length_nxt;
-  logic [STATE_W-1:0] state_r, state_nxt;
-  logic [DIV_W-1:0] div_r, div_nxt;
-  logic [STATE_W-1:0] chip_r, chip_nxt;
-  logic [PERIODS_W-1:0] period_r, period_nxt;
-  logic [LENGTH_W-1:0] guard_left_r, guard_left_nxt;
-  logic [PATTERN_W-1:0] pattern_position_r, pattern_position_nxt;
-  logic [PATTERN_W-1:0] pattern_group_r, pattern_group_nxt;
-  logic emit_bit_nxt;
   logic [NUM_BEAMS-1:0] emit_r;
+  logic emit_hold;
+  logic emit_load;
+  logic emit_step;
+  logic emit_sample;
+  logic emit_bit_nxt;
 
+  logic emitting;
   logic chip_last;
   logic period_last;
   logic stopping;
-  logic step;
-  logic seg_end;
-  logic halt;
+  logic seg_done;
   logic boundary;
   logic start;
   logic take;
+  logic load_take;
   logic new_guard;
-  logic load;
   logic enter_frame;
   logic code_change;
   logic [M_W-1:0] new_m;
@@ -105,33 +131,17 @@ module blr_seq
   logic [WAIT_W-1:0] tail_r, tail_nxt;
 
   // Reference side
+  logic ref_start_due;
   logic ref_start;
-  logic ref_in_frame_r, ref_in_frame_nxt;
-  logic [M_W-1:0] ref_m_r, ref_m_nxt;
-  logic [CHIP_DIV_W-1:0] ref_chip_div_r, ref_chip_div_nxt;
-  logic [STATE_W-1:0] ref_poly_r, ref_poly_nxt;
-  logic [STATE_W-1:0] ref_start_state_r, ref_start_state_nxt;
-  logic [STATE_W-1:0] ref_state_r, ref_state_nxt;
-  logic [DIV_W-1:0] ref_div_r, ref_div_nxt;
-  logic [STATE_W-1:0] ref_chip_r, ref_chip_nxt;
-  logic [PERIODS_W-1:0] ref_period_r, ref_period_nxt;
-  logic ref_first_period_r, ref_first_period_nxt;
-  logic [FRAME_NUM_W-1:0] frame_count_r, frame_count_nxt;
-
-  logic ref_in_frame;
-  logic [M_W-1:0] ref_m;
-  logic [CHIP_DIV_W-1:0] ref_chip_div;
-  logic [STATE_W-1:0] ref_poly;
-  logic [STATE_W-1:0] ref_start_state;
-  logic [STATE_W-1:0] ref_state;
-  logic [DIV_W-1:0] ref_div;
-  logic [STATE_W-1:0] ref_chip;
-  logic [PERIODS_W-1:0] ref_period;
-  logic ref_first_period;
-  logic ref_chip_last;
+  ref_pos_t ref_r, ref_nxt;
+  ref_pos_t ref_start_pos;
+  ref_pos_t ref_pos;
+  ref_pos_t ref_advance;
   logic ref_period_last;
-  logic ref_frame_last;
+  blr_ref_t ref_step_held;
+  blr_ref_t ref_step_sample;
   blr_ref_t ref_step;
+  logic [FRAME_NUM_W-1:0] frame_count_r, frame_count_nxt;
 
   // Reference output pipeline
   logic stage_valid_r;
@@ -142,28 +152,48 @@ module blr_seq
   blr_frame_cfg_t out_cfg_r, out_cfg_nxt;
   logic [DRAIN_W-1:0] drain_r, drain_nxt;
 
+  // Form the reference step of a position
+  function automatic blr_ref_t position_step(
+      input logic in_frame, input logic first, input logic [DIV_W-1:0] div,
+      input logic [STATE_W-1:0] chip, input logic [PERIODS_W-1:0] period, input logic first_period,
+      input logic [STATE_W-1:0] state);
+    position_step = '0;
+    if (in_frame) begin
+      position_step.accum = 1'b1;
+      position_step.frame_first = first;
+      position_step.frame_last = (div == '0) && (chip == '0) && (period == PERIODS_W'(1));
+      position_step.chip_last = div == '0;
+      position_step.period_first = first_period;
+      position_step.state = state;
+    end
+  endfunction
+
   // Decide the emitter's segment
+  // The conditions assume that a sample arrives. i_adc_valid comes straight from the pin, so it
+  // only gates the segment end and selects the next position at the end.
   always_comb begin
-    chip_last = div_r == '0;
-    period_last = chip_last && (chip_r == '0);
-    stopping = stop_r || !i_run;
-    step = i_adc_valid && (seg_r != SEG_IDLE);
+    emitting = emitter_r.seg != SEG_IDLE;
+    chip_last = emitter_r.div == '0;
+    period_last = chip_last && (emitter_r.chip == '0);
+    stopping = emitter_r.stop || !i_run;
 
     // End a guard at the first period end whose samples cover the previous period length
-    if (seg_r == SEG_GUARD) begin
-      seg_end = step && (stopping || (period_last && (guard_left_r <= LENGTH_W'(1))));
+    if (emitter_r.seg == SEG_GUARD) begin
+      seg_done = stopping || (period_last && (emitter_r.guard_left <= LENGTH_W'(1)));
     end else begin
-      seg_end = step && period_last && (period_r == PERIODS_W'(1));
+      seg_done = emitting && period_last && (emitter_r.period == PERIODS_W'(1));
     end
-    halt = seg_end && stopping;
-    boundary = seg_end && !stopping;
-    start = (seg_r == SEG_IDLE) && i_run && i_pend_valid;
+    boundary = i_adc_valid && seg_done && !stopping;
+    start = !emitting && i_run && i_pend_valid;
     take = start || (boundary && i_pend_valid);
-    new_m = take ? i_pend.cfg.m : active_cfg_r.m;
-    new_chip_div = take ? i_pend.cfg.chip_div : active_cfg_r.chip_div;
-    new_periods = take ? i_pend.cfg.periods : active_cfg_r.periods;
-    new_diag = take ? i_pend.cfg.diag : active_cfg_r.diag;
-    new_start_state = take ? i_pend.drv.start_state : active_drv_r.start_state;
+
+    // A load comes from a start or a boundary, never both, so its copy does not need the sample
+    load_take = start || i_pend_valid;
+    new_m = load_take ? i_pend.cfg.m : active_cfg_r.m;
+    new_chip_div = load_take ? i_pend.cfg.chip_div : active_cfg_r.chip_div;
+    new_periods = load_take ? i_pend.cfg.periods : active_cfg_r.periods;
+    new_diag = load_take ? i_pend.cfg.diag : active_cfg_r.diag;
+    new_start_state = load_take ? i_pend.drv.start_state : active_drv_r.start_state;
 
     // Compare only the code bits of the polynomial, bits m and above are ignored
     code_change = (i_pend.cfg.m != active_cfg_r.m) ||
@@ -171,8 +201,7 @@ module blr_seq
         (i_pend.cfg.phase != active_cfg_r.phase) || (i_pend.cfg.diag != active_cfg_r.diag) ||
         ((i_pend.cfg.poly & state_mask(i_pend.cfg.m)) !=
         (active_cfg_r.poly & state_mask(i_pend.cfg.m)));
-    new_guard = start || (take && code_change);
-    load = start || boundary;
+    new_guard = start || (i_pend_valid && code_change);
     enter_frame = boundary && !new_guard;
   end
 
@@ -188,68 +217,98 @@ module blr_seq
     end
   end
 
-  // Advance the emitter by one sample
+  // Hold the emitter and note a stop request
   always_comb begin
-    seg_nxt = seg_r;
-    stop_nxt = stop_r;
-    state_nxt = state_r;
-    div_nxt = div_r;
-    chip_nxt = chip_r;
-    period_nxt = period_r;
-    guard_left_nxt = guard_left_r;
-    pattern_position_nxt = pattern_position_r;
-    pattern_group_nxt = pattern_group_r;
-    emit_bit_nxt = emit_r[0];
-
-    if (seg_r != SEG_IDLE && !i_run) begin
-      stop_nxt = 1'b1;
+    emitter_hold = emitter_r;
+    emit_hold = emit_r[0];
+    if (emitting && !i_run) begin
+      emitter_hold.stop = 1'b1;
     end
+  end
 
-    if (halt) begin
-      seg_nxt = SEG_IDLE;
-      stop_nxt = 1'b0;
-      emit_bit_nxt = 1'b0;
-    end else if (load) begin
-      seg_nxt = new_guard ? SEG_GUARD : SEG_FRAME;
-      state_nxt = new_start_state;
-      div_nxt = div_load(new_chip_div);
-      chip_nxt = chip_load(new_m);
-      period_nxt = new_periods;
-      guard_left_nxt = active_length_r;
-      pattern_position_nxt = '0;
-      pattern_group_nxt = '0;
-      emit_bit_nxt = new_diag ? 1'b0 : new_start_state[0];
-    end else if (step) begin
-      if (guard_left_r != '0) begin
-        guard_left_nxt = guard_left_r - LENGTH_W'(1);
+  // Load a guard or a frame
+  always_comb begin
+    emitter_load = emitter_hold;
+    emitter_load.seg = new_guard ? SEG_GUARD : SEG_FRAME;
+    emitter_load.state = new_start_state;
+    emitter_load.div = div_load(new_chip_div);
+    emitter_load.chip = chip_load(new_m);
+    emitter_load.period = new_periods;
+    emitter_load.guard_left = active_length_r;
+    emitter_load.pattern_position = '0;
+    emitter_load.pattern_group = '0;
+    emit_load = new_diag ? 1'b0 : new_start_state[0];
+  end
+
+  // Step the emitter's counters by one sample
+  always_comb begin
+    emitter_step = emitter_hold;
+    emit_step = emit_hold;
+    if (emitting) begin
+      if (emitter_r.guard_left != '0) begin
+        emitter_step.guard_left = emitter_r.guard_left - LENGTH_W'(1);
       end
       if (chip_last) begin
-        div_nxt = div_load(active_cfg_r.chip_div);
-        if (pattern_position_r == PATTERN_LAST) begin
-          pattern_position_nxt = '0;
-          pattern_group_nxt = (pattern_group_r == PATTERN_LAST) ? '0 : pattern_group_r + 1'b1;
+        emitter_step.div = div_load(active_cfg_r.chip_div);
+        if (emitter_r.pattern_position == PATTERN_LAST) begin
+          emitter_step.pattern_position = '0;
+          emitter_step.pattern_group = (emitter_r.pattern_group == PATTERN_LAST) ? '0 :
+              emitter_r.pattern_group + 1'b1;
         end else begin
-          pattern_position_nxt = pattern_position_r + 1'b1;
+          emitter_step.pattern_position = emitter_r.pattern_position + 1'b1;
         end
         if (period_last) begin
-          chip_nxt   = chip_load(active_cfg_r.m);
-          state_nxt  = active_drv_r.start_state;
-          period_nxt = period_r - PERIODS_W'(1);
+          emitter_step.chip   = chip_load(active_cfg_r.m);
+          emitter_step.state  = active_drv_r.start_state;
+          emitter_step.period = emitter_r.period - PERIODS_W'(1);
         end else begin
-          chip_nxt  = chip_r - STATE_W'(1);
-          state_nxt = lfsr_step(state_r, active_cfg_r.poly, active_cfg_r.m);
+          emitter_step.chip  = emitter_r.chip - STATE_W'(1);
+          emitter_step.state = lfsr_step(emitter_r.state, active_cfg_r.poly, active_cfg_r.m);
         end
-        emit_bit_nxt = active_cfg_r.diag ? pattern_bit(pattern_position_nxt, pattern_group_nxt) :
-            state_nxt[0];
+        emit_step = active_cfg_r.diag ? pattern_bit(
+            emitter_step.pattern_position, emitter_step.pattern_group) : emitter_step.state[0];
       end else begin
-        div_nxt = div_r - DIV_W'(1);
+        emitter_step.div = emitter_r.div - DIV_W'(1);
       end
+    end
+  end
+
+  // Advance the emitter by one sample
+  // A halt leaves the counters loaded or stepped, which is harmless because the next load sets them
+  // all. Holding them instead would put the late halt decision into the carry chains.
+  always_comb begin
+    if (seg_done || start) begin
+      emitter_sample = emitter_load;
+      emit_sample = emit_load;
+    end else begin
+      emitter_sample = emitter_step;
+      emit_sample = emit_step;
+    end
+    if (seg_done && stopping) begin
+      emitter_sample.seg = SEG_IDLE;
+      emitter_sample.stop = 1'b0;
+      emit_sample = 1'b0;
+    end
+  end
+
+  // Select by the sample last
+  always_comb begin
+    if (i_adc_valid) begin
+      emitter_nxt  = emitter_sample;
+      emit_bit_nxt = emit_sample;
+    end else if (start) begin
+      emitter_nxt  = emitter_load;
+      emit_bit_nxt = emit_load;
+    end else begin
+      emitter_nxt  = emitter_hold;
+      emit_bit_nxt = emit_hold;
     end
   end
 
   // Hand each frame start to the reference side DMAX samples later
   always_comb begin
-    ref_start = i_adc_valid && ref_pend_r && (ref_wait_r == '0);
+    ref_start_due = ref_pend_r && (ref_wait_r == '0);
+    ref_start = i_adc_valid && ref_start_due;
     ref_pend_nxt = ref_pend_r;
     ref_wait_nxt = ref_wait_r;
     if (enter_frame) begin
@@ -266,7 +325,7 @@ module blr_seq
   always_comb begin
     tail_nxt = tail_r;
     if (i_adc_valid) begin
-      if (seg_r != SEG_IDLE) begin
+      if (emitting) begin
         tail_nxt = WAIT_LOAD;
       end else if (tail_r != '0) begin
         tail_nxt = tail_r - WAIT_W'(1);
@@ -274,84 +333,61 @@ module blr_seq
     end
   end
 
-  // Select the reference position of this sample
+  // Select the reference position that a sample would take
   // A frame is replayed from the active copy, which still holds it DMAX samples after its start
   // because every frame is longer than DMAX samples. Guards are not replayed.
   always_comb begin
-    if (ref_start) begin
-      ref_in_frame = 1'b1;
-      ref_m = active_cfg_r.m;
-      ref_chip_div = active_cfg_r.chip_div;
-      ref_poly = active_cfg_r.poly;
-      ref_start_state = active_drv_r.start_state;
-      ref_state = active_drv_r.start_state;
-      ref_div = div_load(active_cfg_r.chip_div);
-      ref_chip = chip_load(active_cfg_r.m);
-      ref_period = active_cfg_r.periods;
-      ref_first_period = 1'b1;
-    end else begin
-      ref_in_frame = ref_in_frame_r;
-      ref_m = ref_m_r;
-      ref_chip_div = ref_chip_div_r;
-      ref_poly = ref_poly_r;
-      ref_start_state = ref_start_state_r;
-      ref_state = ref_state_r;
-      ref_div = ref_div_r;
-      ref_chip = ref_chip_r;
-      ref_period = ref_period_r;
-      ref_first_period = ref_first_period_r;
-    end
-    ref_chip_last   = ref_div == '0;
-    ref_period_last = ref_chip_last && (ref_chip == '0);
-    ref_frame_last  = ref_period_last && (ref_period == PERIODS_W'(1));
+    ref_start_pos.in_frame = 1'b1;
+    ref_start_pos.m = active_cfg_r.m;
+    ref_start_pos.chip_div = active_cfg_r.chip_div;
+    ref_start_pos.poly = active_cfg_r.poly;
+    ref_start_pos.start_state = active_drv_r.start_state;
+    ref_start_pos.state = active_drv_r.start_state;
+    ref_start_pos.div = div_load(active_cfg_r.chip_div);
+    ref_start_pos.chip = chip_load(active_cfg_r.m);
+    ref_start_pos.period = active_cfg_r.periods;
+    ref_start_pos.first_period = 1'b1;
+    ref_pos = ref_start_due ? ref_start_pos : ref_r;
   end
 
   // Form the reference step
   always_comb begin
-    ref_step = '0;
-    if (ref_in_frame) begin
-      ref_step.accum = 1'b1;
-      ref_step.frame_first = ref_start;
-      ref_step.frame_last = ref_frame_last;
-      ref_step.chip_last = ref_chip_last;
-      ref_step.period_first = ref_first_period;
-      ref_step.state = ref_state;
-    end
+    ref_step_sample = position_step(
+      ref_pos.in_frame,
+      ref_start_due,
+      ref_pos.div,
+      ref_pos.chip,
+      ref_pos.period,
+      ref_pos.first_period,
+      ref_pos.state
+    );
+    ref_step_held = position_step(ref_r.in_frame, 1'b0, ref_r.div, ref_r.chip, ref_r.period,
+                                  ref_r.first_period, ref_r.state);
+    ref_step = i_adc_valid ? ref_step_sample : ref_step_held;
   end
 
-  // Advance the reference side by one sample
+  // Advance the reference side as if a sample arrives
   always_comb begin
-    ref_in_frame_nxt = ref_in_frame_r;
-    ref_m_nxt = ref_m;
-    ref_chip_div_nxt = ref_chip_div;
-    ref_poly_nxt = ref_poly;
-    ref_start_state_nxt = ref_start_state;
-    ref_state_nxt = ref_state_r;
-    ref_div_nxt = ref_div_r;
-    ref_chip_nxt = ref_chip_r;
-    ref_period_nxt = ref_period_r;
-    ref_first_period_nxt = ref_first_period_r;
-    if (i_adc_valid && ref_in_frame) begin
-      ref_in_frame_nxt = !ref_frame_last;
-      ref_state_nxt = ref_state;
-      ref_div_nxt = ref_div - DIV_W'(1);
-      ref_chip_nxt = ref_chip;
-      ref_period_nxt = ref_period;
-      ref_first_period_nxt = ref_first_period;
-      if (ref_chip_last) begin
-        ref_div_nxt = div_load(ref_chip_div);
-        if (ref_period_last) begin
-          ref_state_nxt = ref_start_state;
-          ref_chip_nxt = chip_load(ref_m);
-          ref_period_nxt = ref_period - PERIODS_W'(1);
-          ref_first_period_nxt = 1'b0;
-        end else begin
-          ref_state_nxt = lfsr_step(ref_state, ref_poly, ref_m);
-          ref_chip_nxt  = ref_chip - STATE_W'(1);
-        end
+    ref_period_last = ref_step_sample.chip_last && (ref_pos.chip == '0);
+    ref_advance = ref_pos;
+    ref_advance.in_frame = !ref_step_sample.frame_last;
+    ref_advance.div = ref_pos.div - DIV_W'(1);
+    if (ref_step_sample.chip_last) begin
+      ref_advance.div = div_load(ref_pos.chip_div);
+      if (ref_period_last) begin
+        ref_advance.state = ref_pos.start_state;
+        ref_advance.chip = chip_load(ref_pos.m);
+        ref_advance.period = ref_pos.period - PERIODS_W'(1);
+        ref_advance.first_period = 1'b0;
+      end else begin
+        ref_advance.state = lfsr_step(ref_pos.state, ref_pos.poly, ref_pos.m);
+        ref_advance.chip  = ref_pos.chip - STATE_W'(1);
       end
     end
   end
+
+  // Take the sample only within a frame
+  assign ref_nxt = (i_adc_valid && ref_pos.in_frame) ? ref_advance : ref_r;
 
   // Cover the ingest pipeline behind the last reference step
   always_comb begin
@@ -378,32 +414,16 @@ module blr_seq
   // Emitter registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      seg_r <= SEG_IDLE;
-      stop_r <= 1'b0;
+      emitter_r <= '0;
       active_cfg_r <= '0;
       active_drv_r <= '0;
       active_length_r <= '0;
-      state_r <= '0;
-      div_r <= '0;
-      chip_r <= '0;
-      period_r <= '0;
-      guard_left_r <= '0;
-      pattern_position_r <= '0;
-      pattern_group_r <= '0;
       emit_r <= '0;
     end else begin
-      seg_r <= seg_nxt;
-      stop_r <= stop_nxt;
+      emitter_r <= emitter_nxt;
       active_cfg_r <= active_cfg_nxt;
       active_drv_r <= active_drv_nxt;
       active_length_r <= active_length_nxt;
-      state_r <= state_nxt;
-      div_r <= div_nxt;
-      chip_r <= chip_nxt;
-      period_r <= period_nxt;
-      guard_left_r <= guard_left_nxt;
-      pattern_position_r <= pattern_position_nxt;
-      pattern_group_r <= pattern_group_nxt;
       emit_r <= {NUM_BEAMS{emit_bit_nxt}};
     end
   end
@@ -414,16 +434,7 @@ module blr_seq
       ref_pend_r <= 1'b0;
       ref_wait_r <= '0;
       tail_r <= '0;
-      ref_in_frame_r <= 1'b0;
-      ref_m_r <= '0;
-      ref_chip_div_r <= '0;
-      ref_poly_r <= '0;
-      ref_start_state_r <= '0;
-      ref_state_r <= '0;
-      ref_div_r <= '0;
-      ref_chip_r <= '0;
-      ref_period_r <= '0;
-      ref_first_period_r <= 1'b0;
+      ref_r <= '0;
       frame_count_r <= '0;
       stage_valid_r <= 1'b0;
       stage_ref_r <= '0;
@@ -436,16 +447,7 @@ module blr_seq
       ref_pend_r <= ref_pend_nxt;
       ref_wait_r <= ref_wait_nxt;
       tail_r <= tail_nxt;
-      ref_in_frame_r <= ref_in_frame_nxt;
-      ref_m_r <= ref_m_nxt;
-      ref_chip_div_r <= ref_chip_div_nxt;
-      ref_poly_r <= ref_poly_nxt;
-      ref_start_state_r <= ref_start_state_nxt;
-      ref_state_r <= ref_state_nxt;
-      ref_div_r <= ref_div_nxt;
-      ref_chip_r <= ref_chip_nxt;
-      ref_period_r <= ref_period_nxt;
-      ref_first_period_r <= ref_first_period_nxt;
+      ref_r <= ref_nxt;
       frame_count_r <= frame_count_nxt;
       stage_valid_r <= i_adc_valid;
       stage_ref_r <= ref_step;
@@ -465,7 +467,7 @@ module blr_seq
   assign o_ref_valid = out_valid_r;
   assign o_ref = out_ref_r;
   assign o_ref_cfg = out_cfg_r;
-  assign o_running = (seg_r != SEG_IDLE) || (tail_r != '0) || ref_pend_r || ref_in_frame_r ||
+  assign o_running = emitting || (tail_r != '0) || ref_pend_r || ref_r.in_frame ||
       (stage_valid_r && stage_ref_r.accum) || (out_valid_r && out_ref_r.accum) ||
       (drain_r != '0);
 
@@ -507,7 +509,8 @@ module blr_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_emit == '0 || o_emit == '1);
 
   a_emit_low_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_r == SEG_IDLE |-> o_emit == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    emitter_r.seg == SEG_IDLE |-> o_emit == '0);
 
   a_emit_moves_on_samples :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
@@ -522,13 +525,15 @@ module blr_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) enter_frame |-> !ref_pend_r);
 
   a_reference_follows_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ref_start |-> seg_r == SEG_FRAME);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ref_start |-> emitter_r.seg == SEG_FRAME);
 
   a_config_copied_in_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_load_r |-> seg_r == SEG_FRAME);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stage_load_r |-> emitter_r.seg == SEG_FRAME);
 
   a_ref_frame_disjoint :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ref_start |-> !ref_in_frame_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ref_start |-> !ref_r.in_frame);
 
   a_ref_cfg_changes_at_frame_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$stable(
