@@ -1,0 +1,2 @@
+-F ../../rtl/blr.f
+blr_tb_top.sv
