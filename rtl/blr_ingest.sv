@@ -210,7 +210,8 @@ module blr_ingest
   logic [CHIP_DIV_W-1:0] check_chip_steps;
   logic [31:0] check_frame_length;
   logic [CHIP_DIV_W-1:0] check_chip_div;
-  logic [INDEX_W-1:0] check_items_r;
+  // Wide enough for the longest frame, 65,536 periods x 4,095 chips
+  logic [31:0] check_items_r;
 
   always_comb begin
     check_steps = step_r.frame_first ? 32'd1 : check_steps_r + 32'd1;
@@ -232,7 +233,7 @@ module blr_ingest
         check_chip_steps_r <= check_chip_steps;
       end
       if (o_chip_valid) begin
-        check_items_r <= o_chip.frame_last ? '0 : check_items_r + INDEX_W'(1);
+        check_items_r <= o_chip.frame_last ? '0 : check_items_r + 32'd1;
       end
     end
   end
