@@ -57,9 +57,10 @@ TOP_TESTS := single_echo background beam_delays random_profiles bus_stalls adc_g
   diag_capture restart_guard bus_error go_toggle long_m12_frame
 OPTION_TESTS := single_echo random_profiles registers references
 
-RUN_NAMES := unit-post unit-dma \
-  $(addprefix fmt-,$(FMT_TESTS)) \
-  $(addprefix full-,$(TOP_TESTS)) \
+# The longest runs come first so that make -j starts them early
+RUN_NAMES := full-long_m12_frame fmt-random_mix fmt-degrees unit-post unit-dma \
+  $(addprefix fmt-,$(filter-out random_mix degrees,$(FMT_TESTS))) \
+  $(addprefix full-,$(filter-out long_m12_frame,$(TOP_TESTS))) \
   $(addprefix noecho-,$(OPTION_TESTS)) \
   $(addprefix norcorr-,$(OPTION_TESTS))
 
@@ -101,7 +102,7 @@ $(RUNS)/noecho-%/status:
 $(RUNS)/norcorr-%/status:
 	$(call run_group,$(RUNS)/norcorr-$*,blr_tb_top,test_top,$(TOP_TB_F),$(PY_PATH),test_top\.test_$*$$,$(PARAMS_norcorr))
 
-TOP_TB_F := $(DV)/tb/blr_tb.f
+TOP_TB_F := $(DV)/tb/tb.f
 
 clean:
 	rm -rf $(BUILD)
@@ -124,3 +125,9 @@ synth-unit-%:
 	@echo "synth: unit blr_$*"
 	@$(call synth,blr_$*,$(RTL_F),$(BUILD)/synth/blr_$*,$(SYNTH_SDC),)
 	@$(SYNTH_REPORT) --paths 1 $(SYNTH_MACROS_$*) $(BUILD)/synth/blr_$*
+
+# Mutation testing: every row of the mutant table on its own copy of the sources
+.PHONY: mutants
+
+mutants:
+	@PYTHON=$(PYTHON) dv/mutants/run.sh

@@ -541,7 +541,9 @@ Clearing GO stops the emitter at the end of the current frame, which is still
 processed and written. Clearing GO during a guard stops at once. The block
 then finishes the frames in the chain, waits for every write response, clears
 STATUS.BUSY and sets IRQ_STATUS.IDLE. Setting GO again before the block is
-idle is acted on as a start from idle once it is idle.
+idle is acted on as a start from idle once it is idle. STATUS.BUSY does not cover the
+check that follows GO from idle, so a GO whose check fails returns to idle
+without an IDLE interrupt.
 
 Overruns and drops
 ~~~~~~~~~~~~~~~~~~
