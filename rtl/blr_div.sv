@@ -18,6 +18,8 @@ module blr_div #(
 
   localparam int STEPS = DIVIDEND_W / 2;
   localparam int COUNT_W = $clog2(STEPS + 1);
+  localparam int FIX_PARTS = 3;
+  localparam int PART_W = (DIVIDEND_W + 1) / FIX_PARTS;
 
   typedef enum logic [1:0] {
     DIV_IDLE,
@@ -30,31 +32,47 @@ module blr_div #(
   logic [COUNT_W-1:0] count_r, count_nxt;
   logic negative_r, negative_nxt;
   logic [DIVISOR_W-1:0] divisor_r, divisor_nxt;
+  logic [DIVISOR_W+1:0] divisor3_r, divisor3_nxt;
   logic [DIVISOR_W-1:0] rem_r, rem_nxt;
   logic [DIVIDEND_W-1:0] quo_r, quo_nxt;
   logic signed [DIVIDEND_W:0] result_r, result_nxt;
+  logic carry_r, carry_nxt;
+  logic [PART_W:0] fix_part;
 
-  logic [DIVISOR_W-1:0] rem_step[3];
-  logic [DIVIDEND_W-1:0] quo_step[3];
-  logic [DIVISOR_W:0] shifted[2];
-  logic [DIVISOR_W+1:0] trial[2];
+  logic [DIVISOR_W+1:0] window;
+  logic [DIVISOR_W+2:0] trial[3];
+  logic [1:0] digit;
+  logic [DIVISOR_W-1:0] rem_step;
 
-  // Take two quotient bits per cycle
+  // Take two quotient bits per cycle as one radix-4 digit. The remainder with the next two
+  // dividend bits is compared with one, two and three times the divisor side by side, so that
+  // no subtraction waits for another.
+  assign window   = {rem_r, quo_r[DIVIDEND_W-1-:2]};
+  assign trial[0] = {1'b0, window} - {2'b00, divisor_r};
+  assign trial[1] = {1'b0, window} - {1'b0, divisor_r, 1'b0};
+  assign trial[2] = {1'b0, window} - {1'b0, divisor3_r};
+
   always_comb begin
-    rem_step[0] = rem_r;
-    quo_step[0] = quo_r;
-    for (int step = 0; step < 2; step++) begin
-      shifted[step] = {rem_step[step], quo_step[step][DIVIDEND_W-1]};
-      trial[step]   = {1'b0, shifted[step]} - {2'b00, divisor_r};
-      if (!trial[step][DIVISOR_W+1]) begin
-        rem_step[step+1] = trial[step][DIVISOR_W-1:0];
-        quo_step[step+1] = {quo_step[step][DIVIDEND_W-2:0], 1'b1};
-      end else begin
-        rem_step[step+1] = shifted[step][DIVISOR_W-1:0];
-        quo_step[step+1] = {quo_step[step][DIVIDEND_W-2:0], 1'b0};
-      end
+    if (!trial[2][DIVISOR_W+2]) begin
+      digit = 2'd3;
+      rem_step = trial[2][DIVISOR_W-1:0];
+    end else if (!trial[1][DIVISOR_W+2]) begin
+      digit = 2'd2;
+      rem_step = trial[1][DIVISOR_W-1:0];
+    end else if (!trial[0][DIVISOR_W+2]) begin
+      digit = 2'd1;
+      rem_step = trial[0][DIVISOR_W-1:0];
+    end else begin
+      digit = 2'd0;
+      rem_step = window[DIVISOR_W-1:0];
     end
   end
+
+  // Round a negative quotient toward minus infinity, -q when exact and ~q otherwise. The
+  // quotient is already inverted, so only an increment is left. It runs over the quotient in
+  // parts of PART_W bits, one part per cycle from the bottom, with the carry held between them.
+  // The carry starts at the sign and counts only for a zero remainder.
+  assign fix_part = {1'b0, quo_r[PART_W-1:0]} + (PART_W + 1)'(carry_r && rem_r == '0);
 
   // Sequence the steps
   always_comb begin
@@ -62,9 +80,11 @@ module blr_div #(
     count_nxt = count_r;
     negative_nxt = negative_r;
     divisor_nxt = divisor_r;
+    divisor3_nxt = divisor3_r;
     rem_nxt = rem_r;
     quo_nxt = quo_r;
     result_nxt = result_r;
+    carry_nxt = carry_r;
     unique case (state_r)
       DIV_IDLE: begin
         if (i_start) begin
@@ -72,28 +92,30 @@ module blr_div #(
           count_nxt = COUNT_W'(STEPS - 1);
           negative_nxt = i_negative;
           divisor_nxt = i_divisor;
+          divisor3_nxt = {1'b0, i_divisor, 1'b0} + {2'b00, i_divisor};
           rem_nxt = '0;
           quo_nxt = i_dividend;
         end
       end
       DIV_RUN: begin
-        rem_nxt   = rem_step[2];
-        quo_nxt   = quo_step[2];
+        // Store the quotient inverted for a negative dividend
+        rem_nxt   = rem_step;
+        quo_nxt   = {quo_r[DIVIDEND_W-3:0], digit ^ {2{negative_r}}};
         count_nxt = count_r - COUNT_W'(1);
         if (count_r == '0) begin
           state_nxt = DIV_FIX;
+          count_nxt = COUNT_W'(FIX_PARTS - 1);
+          carry_nxt = negative_r;
         end
       end
       DIV_FIX: begin
-        // Round a negative quotient toward minus infinity
-        if (!negative_r) begin
-          result_nxt = {1'b0, quo_r};
-        end else if (rem_r != '0) begin
-          result_nxt = ~{1'b0, quo_r};
-        end else begin
-          result_nxt = ~{1'b0, quo_r} + 1'b1;
+        result_nxt = {fix_part[PART_W-1:0], result_r[DIVIDEND_W:PART_W]};
+        quo_nxt = {{PART_W{negative_r}}, quo_r[DIVIDEND_W-1:PART_W]};
+        carry_nxt = fix_part[PART_W];
+        count_nxt = count_r - COUNT_W'(1);
+        if (count_r == '0) begin
+          state_nxt = DIV_HOLD;
         end
-        state_nxt = DIV_HOLD;
       end
       DIV_HOLD: begin
         if (i_take) begin
@@ -117,9 +139,11 @@ module blr_div #(
   always_ff @(posedge i_clk) begin
     negative_r <= negative_nxt;
     divisor_r <= divisor_nxt;
+    divisor3_r <= divisor3_nxt;
     rem_r <= rem_nxt;
     quo_r <= quo_nxt;
     result_r <= result_nxt;
+    carry_r <= carry_nxt;
   end
 
   assign o_idle = (state_r == DIV_IDLE);

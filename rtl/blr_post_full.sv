@@ -33,6 +33,11 @@ module blr_post_full
   localparam int ABS_HI_W = 12;
   localparam int ABS_SUM_W = FRAC_W + ABS_HI_W;
   localparam int FRAC_SUM_W = FRAC_W + 1 + ABS_HI_W;
+  localparam int INT_LO_W = ABS_SUM_W / 2;
+  localparam int DIVIDEND_LO_W = FRAC_W + INT_LO_W;
+  localparam int V_LO_W = V_INT_W / 2;
+  localparam int V_HI_W = V_INT_W - V_LO_W;
+  localparam int Q2_LO_W = Q2_W / 2;
   localparam longint FIT_HI = 64'sd4294967294;
   localparam longint FIT_LO = -64'sd4294967297;
   localparam logic signed [V_INT_W-1:0] V_MIN = {1'b1, {(V_INT_W - 1) {1'b0}}};
@@ -51,9 +56,16 @@ module blr_post_full
 
   typedef enum logic [1:0] {
     FIN_IDLE,
+    FIN_SUM,
     FIN_START,
     FIN_SEARCH
   } fin_state_e;
+
+  typedef struct packed {
+    logic hi_greater;
+    logic hi_equal;
+    logic lo_greater;
+  } halves_cmp_t;
 
   full_state_e state_r, state_nxt;
   logic [BEAM_W-1:0] beam_r, beam_nxt;
@@ -66,15 +78,22 @@ module blr_post_full
   // Beam constants
   logic signed [MEAN_INT_W-1:0] mean_int_r;
   logic [FRAC_W-1:0] mean_frac_r;
+  logic mean_up_r;
   logic signed [V_INT_W-1:0] mean_ceil_r;
   logic [FRAC_W-1:0] v_frac_r;
   logic [FRAC_W:0] neg_frac_r;
 
-  // Input and difference stages
+  // Input and two difference stages
   logic in_valid_r;
   logic signed [XF_W-1:0] in_value_r;
   logic [LAG_W-1:0] in_lag_r;
   logic in_last_r;
+  logic signed [V_INT_W-1:0] in_wide;
+  logic d_valid_r;
+  logic [V_LO_W:0] d_low_r;
+  logic [V_HI_W-1:0] d_high_r;
+  logic [LAG_W-1:0] d_lag_r;
+  logic d_last_r;
   logic v_valid_r;
   logic signed [V_INT_W-1:0] v_int_r;
   // The lag feeds the range-correction multiplier only
@@ -85,11 +104,13 @@ module blr_post_full
   logic v_window_r;
 
   // Window sums of |v_t|
-  logic acc_valid;
-  logic [FRAC_W-1:0] abs_int;
-  logic [FRAC_W:0] abs_frac;
+  logic abs_valid_r;
+  logic [FRAC_W-1:0] abs_int_r;
+  logic [FRAC_W:0] abs_frac_r;
   logic signed [ABS_SUM_W-1:0] abs_int_sum;
   logic signed [FRAC_SUM_W-1:0] abs_frac_sum;
+  logic abs_int_settled;
+  logic abs_frac_settled;
 
   // Extremes
   logic signed [V_INT_W-1:0] v_max_r, v_min_r;
@@ -104,6 +125,8 @@ module blr_post_full
   logic [SHIFT1_W-1:0] fin_shift1_r;
   logic [SHIFT2_W-1:0] fin_shift2_r;
   logic [DIVIDEND_W-1:0] fin_dividend_r;
+  logic [DIVIDEND_LO_W:0] dividend_lo;
+  logic dividend_carry_r;
   logic [WIN_W-1:0] fin_divisor_r;
   blr_post_res_t fin_res_r;
   logic fit1, fit2;
@@ -197,20 +220,28 @@ module blr_post_full
     if (mean_load) begin
       mean_int_r <= i_mean_q[MEAN_Q_W-1:FRAC_W];
       mean_frac_r <= i_mean_q[FRAC_W-1:0];
-      mean_ceil_r <= V_INT_W'(i_mean_q[MEAN_Q_W-1:FRAC_W]) + V_INT_W'(i_mean_q[FRAC_W-1:0] != '0);
+      mean_up_r <= (i_mean_q[FRAC_W-1:0] != '0);
       v_frac_r <= -i_mean_q[FRAC_W-1:0];
       neg_frac_r <= (i_mean_q[FRAC_W-1:0] == '0) ? {1'b1, {FRAC_W{1'b0}}} : {1'b0, i_mean_q[FRAC_W-1:0]};
     end
+  end
+
+  // Round the mean up a cycle after the load. The first lag reaches the subtraction one cycle
+  // later still.
+  always_ff @(posedge i_clk) begin
+    mean_ceil_r <= V_INT_W'(mean_int_r) + V_INT_W'(mean_up_r);
   end
 
   // Register the stream
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_valid_r <= 1'b0;
+      d_valid_r  <= 1'b0;
       v_valid_r  <= 1'b0;
     end else begin
       in_valid_r <= accept;
-      v_valid_r  <= in_valid_r;
+      d_valid_r  <= in_valid_r;
+      v_valid_r  <= d_valid_r;
     end
   end
 
@@ -220,19 +251,40 @@ module blr_post_full
     in_last_r  <= i_lag.last;
   end
 
-  // Subtract the mean
+  // Subtract the mean over two cycles, the lower half first and the upper half with its borrow
+  assign in_wide = V_INT_W'(in_value_r);
+
   always_ff @(posedge i_clk) begin
-    v_int_r <= V_INT_W'(in_value_r) - mean_ceil_r;
-    v_lag_r <= in_lag_r;
-    v_last_r <= in_last_r;
-    v_window_r <= (in_lag_r >= i_bg_lo) && (in_lag_r <= i_bg_hi);
+    d_low_r  <= {1'b0, in_wide[V_LO_W-1:0]} - {1'b0, mean_ceil_r[V_LO_W-1:0]};
+    d_high_r <= in_wide[V_INT_W-1:V_LO_W];
+    d_lag_r  <= in_lag_r;
+    d_last_r <= in_last_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    v_int_r <= {
+      d_high_r - mean_ceil_r[V_INT_W-1:V_LO_W] - V_HI_W'(d_low_r[V_LO_W]), d_low_r[V_LO_W-1:0]
+    };
+    v_lag_r <= d_lag_r;
+    v_last_r <= d_last_r;
+    v_window_r <= (d_lag_r >= i_bg_lo) && (d_lag_r <= i_bg_hi);
   end
 
   // Add |v_t| over the window as integer and fraction sums. A negative v_t adds ~v_int and
-  // 2^40 - v_frac, so that no lag needs a full-width negation.
-  assign acc_valid = v_valid_r && v_window_r;
-  assign abs_int   = v_int_r[V_INT_W-1] ? ~v_int_r[FRAC_W-1:0] : v_int_r[FRAC_W-1:0];
-  assign abs_frac  = v_int_r[V_INT_W-1] ? neg_frac_r : {1'b0, v_frac_r};
+  // 2^40 - v_frac, so that no lag needs a full-width negation. The terms are registered because
+  // the sign bit alone selects about 80 bits.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abs_valid_r <= 1'b0;
+    end else begin
+      abs_valid_r <= v_valid_r && v_window_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    abs_int_r  <= v_int_r[V_INT_W-1] ? ~v_int_r[FRAC_W-1:0] : v_int_r[FRAC_W-1:0];
+    abs_frac_r <= v_int_r[V_INT_W-1] ? neg_frac_r : {1'b0, v_frac_r};
+  end
 
   blr_post_acc #(
       .LO_W(FRAC_W),
@@ -241,10 +293,11 @@ module blr_post_full
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(mean_load),
-      .i_valid(acc_valid),
-      .i_value(abs_int),
+      .i_valid(abs_valid_r),
+      .i_value(abs_int_r),
       .i_negative(1'b0),
-      .o_sum(abs_int_sum)
+      .o_sum(abs_int_sum),
+      .o_settled(abs_int_settled)
   );
 
   blr_post_acc #(
@@ -254,10 +307,11 @@ module blr_post_full
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(mean_load),
-      .i_valid(acc_valid),
-      .i_value(abs_frac),
+      .i_valid(abs_valid_r),
+      .i_value(abs_frac_r),
       .i_negative(1'b0),
-      .o_sum(abs_frac_sum)
+      .o_sum(abs_frac_sum),
+      .o_settled(abs_frac_settled)
   );
 
   // Track the extremes of v_t
@@ -275,6 +329,18 @@ module blr_post_full
     end
   end
 
+  // Compare two words in an upper signed and a lower unsigned half
+  function automatic halves_cmp_t compare_halves(input logic signed [Q2_W-1:0] a,
+                                                 input logic signed [Q2_W-1:0] b);
+    compare_halves.hi_greater = $signed(a[Q2_W-1:Q2_LO_W]) > $signed(b[Q2_W-1:Q2_LO_W]);
+    compare_halves.hi_equal   = (a[Q2_W-1:Q2_LO_W] == b[Q2_W-1:Q2_LO_W]);
+    compare_halves.lo_greater = (a[Q2_LO_W-1:0] > b[Q2_LO_W-1:0]);
+  endfunction
+
+  function automatic logic greater(input halves_cmp_t cmp);
+    return cmp.hi_greater || (cmp.hi_equal && cmp.lo_greater);
+  endfunction
+
   // Track the extremes of v_t x d^2
   generate
     if (BLR_RCORR != 0) begin : g_rcorr
@@ -285,6 +351,12 @@ module blr_post_full
       /* verilator lint_on UNUSEDSIGNAL */
       logic mul_last;
       logic signed [Q2_W-1:0] q2;
+      logic q2_valid_r;
+      logic signed [Q2_W-1:0] q2_r;
+      halves_cmp_t max_vs_ext_r, max_vs_prev_r;
+      halves_cmp_t min_vs_ext_r, min_vs_prev_r;
+      logic max_won_r, min_won_r;
+      logic max_wins, min_wins;
 
       blr_post_mul #(
           .TAG_W(1)
@@ -303,16 +375,42 @@ module blr_post_full
 
       assign q2 = product[PROD_W-1:FRAC_W-1];
 
+      // Compare each product in halves with the extremes and with the product before it, and
+      // update the extremes a cycle later. Where the product before has just replaced an extreme,
+      // the comparison with that product decides.
+      always_ff @(posedge i_clk) begin
+        q2_r <= q2;
+        max_vs_ext_r <= compare_halves(q2, q2_max_r);
+        max_vs_prev_r <= compare_halves(q2, q2_r);
+        min_vs_ext_r <= compare_halves(q2_min_r, q2);
+        min_vs_prev_r <= compare_halves(q2_r, q2);
+      end
+
+      assign max_wins = q2_valid_r && greater(max_won_r ? max_vs_prev_r : max_vs_ext_r);
+      assign min_wins = q2_valid_r && greater(min_won_r ? min_vs_prev_r : min_vs_ext_r);
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          q2_valid_r <= 1'b0;
+          max_won_r  <= 1'b0;
+          min_won_r  <= 1'b0;
+        end else begin
+          q2_valid_r <= mul_valid;
+          max_won_r  <= max_wins && !mean_load;
+          min_won_r  <= min_wins && !mean_load;
+        end
+      end
+
       always_ff @(posedge i_clk) begin
         if (mean_load) begin
           q2_max_r <= Q2_MIN;
           q2_min_r <= Q2_MAX;
-        end else if (mul_valid) begin
-          if (q2 > q2_max_r) begin
-            q2_max_r <= q2;
+        end else begin
+          if (max_wins) begin
+            q2_max_r <= q2_r;
           end
-          if (q2 < q2_min_r) begin
-            q2_min_r <= q2;
+          if (min_wins) begin
+            q2_min_r <= q2_r;
           end
         end
       end
@@ -336,8 +434,11 @@ module blr_post_full
     unique case (fin_state_r)
       FIN_IDLE: begin
         if (hand) begin
-          fin_state_nxt = FIN_START;
+          fin_state_nxt = FIN_SUM;
         end
+      end
+      FIN_SUM: begin
+        fin_state_nxt = FIN_START;
       end
       FIN_START: begin
         if (i_noise_idle && !res_valid_r) begin
@@ -373,7 +474,6 @@ module blr_post_full
       fin_q2_min_r <= q2_min_r;
       fin_shift1_r <= '0;
       fin_shift2_r <= '0;
-      fin_dividend_r <= {abs_int_sum, {FRAC_W{1'b0}}} + DIVIDEND_W'($unsigned(abs_frac_sum));
       fin_divisor_r <= i_win_len;
       fin_res_r.beam <= beam_r;
       fin_res_r.mean_int <= mean_int_r;
@@ -393,6 +493,20 @@ module blr_post_full
         fin_q2_min_r <= fin_q2_min_r >>> 1;
         fin_shift2_r <= fin_shift2_r + 1'b1;
       end
+    end
+  end
+
+  // Add the window sums into the noise dividend, the upper part with its carry a cycle later
+  assign dividend_lo = {1'b0, abs_int_sum[INT_LO_W-1:0], {FRAC_W{1'b0}}}
+      + {{(DIVIDEND_LO_W + 1 - FRAC_SUM_W) {1'b0}}, abs_frac_sum};
+
+  always_ff @(posedge i_clk) begin
+    if (hand) begin
+      fin_dividend_r   <= {abs_int_sum[ABS_SUM_W-1:INT_LO_W], dividend_lo[DIVIDEND_LO_W-1:0]};
+      dividend_carry_r <= dividend_lo[DIVIDEND_LO_W];
+    end else if (fin_state_r == FIN_SUM) begin
+      fin_dividend_r[DIVIDEND_W-1:DIVIDEND_LO_W] <= fin_dividend_r[DIVIDEND_W-1:DIVIDEND_LO_W]
+          + (DIVIDEND_W - DIVIDEND_LO_W)'(dividend_carry_r);
     end
   end
 
@@ -423,6 +537,11 @@ module blr_post_full
                    fin_state_r == FIN_SEARCH |-> fin_shift2_r <= SHIFT2_W'(SHIFT2_MAX));
   a_res_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_res_take |-> res_valid_r);
+  a_sums_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   hand |-> !abs_valid_r && abs_int_settled && abs_frac_settled);
+  a_ceil_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_valid_r |-> !$past(mean_load));
   a_mean_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    mean_load |-> i_mean_q[MEAN_Q_W-1] == i_mean_q[MEAN_Q_W-2]);

@@ -38,6 +38,8 @@ module blr_post_out
 
   localparam int FIFO_DEPTH = 16;
   localparam int CREDIT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int V_LO_W = V_INT_W / 2;
+  localparam int V_HI_W = V_INT_W - V_LO_W;
 
   typedef enum logic [2:0] {
     OUT_IDLE,
@@ -81,6 +83,12 @@ module blr_post_out
   logic signed [XF_W-1:0] in_value_r;
   logic [LAG_W-1:0] in_lag_r;
   logic in_last_r;
+  logic d_valid_r;
+  logic signed [XF_W-1:0] d_value_r;
+  logic [LAG_W-1:0] d_lag_r;
+  logic d_last_r;
+  logic [V_LO_W:0] d_low_r;
+  logic [V_HI_W-1:0] d_high;
   logic v_valid_r;
   out_tag_t v_tag_r;
   logic m_valid;
@@ -223,11 +231,13 @@ module blr_post_out
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_valid_r <= 1'b0;
+      d_valid_r  <= 1'b0;
       v_valid_r  <= 1'b0;
       r_valid_r  <= '0;
     end else begin
       in_valid_r <= accept;
-      v_valid_r  <= in_valid_r;
+      d_valid_r  <= in_valid_r;
+      v_valid_r  <= d_valid_r;
       r_valid_r  <= {r_valid_r[ROUND_LAT-2:0], m_valid};
     end
   end
@@ -238,12 +248,23 @@ module blr_post_out
     in_last_r  <= i_lag.last;
   end
 
-  // Subtract the mean
+  // Subtract the mean over two cycles, the lower half first and the upper half with its borrow
   always_ff @(posedge i_clk) begin
-    v_tag_r.last  <= in_last_r;
-    v_tag_r.lag   <= in_lag_r;
-    v_tag_r.value <= in_value_r;
-    v_tag_r.v_int <= V_INT_W'(in_value_r) - mean_ceil_r;
+    d_value_r <= in_value_r;
+    d_lag_r   <= in_lag_r;
+    d_last_r  <= in_last_r;
+    d_low_r   <= {1'b0, in_value_r[V_LO_W-1:0]} - {1'b0, mean_ceil_r[V_LO_W-1:0]};
+  end
+
+  assign d_high = V_HI_W'(d_value_r >>> V_LO_W);
+
+  always_ff @(posedge i_clk) begin
+    v_tag_r.last <= d_last_r;
+    v_tag_r.lag <= d_lag_r;
+    v_tag_r.value <= d_value_r;
+    v_tag_r.v_int <= {
+      d_high - mean_ceil_r[V_INT_W-1:V_LO_W] - V_HI_W'(d_low_r[V_LO_W]), d_low_r[V_LO_W-1:0]
+    };
   end
 
   // Multiply by d^2

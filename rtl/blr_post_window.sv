@@ -25,12 +25,14 @@ module blr_post_window
 
   localparam int FLUSH_CYCLES = 3;
   localparam int MAG_W = SUM_W - 1;
+  localparam int MAG_LO_W = MAG_W / 2;
 
   typedef enum logic [2:0] {
     WIN_IDLE,
     WIN_RUN,
     WIN_FLUSH,
     WIN_ABS,
+    WIN_ABS_HI,
     WIN_DIV
   } win_state_e;
 
@@ -44,9 +46,13 @@ module blr_post_window
   logic signed [XF_W-1:0] in_value_r;
   logic acc_clear;
   logic signed [SUM_W-1:0] sum;
+  logic sum_settled;
 
   logic negative_r;
   logic [MAG_W-1:0] magnitude_r;
+  logic magnitude_carry_r;
+  logic [MAG_W-1:0] sum_inverted;
+  logic [MAG_LO_W:0] magnitude_lo;
 
   assign accept = i_lag_valid && o_lag_ready;
 
@@ -74,7 +80,8 @@ module blr_post_window
       .i_valid(in_valid_r),
       .i_value(in_value_r),
       .i_negative(in_value_r[XF_W-1]),
-      .o_sum(sum)
+      .o_sum(sum),
+      .o_settled(sum_settled)
   );
 
   // Sequence the beams
@@ -110,6 +117,9 @@ module blr_post_window
         end
       end
       WIN_ABS: begin
+        state_nxt = WIN_ABS_HI;
+      end
+      WIN_ABS_HI: begin
         state_nxt = WIN_DIV;
       end
       WIN_DIV: begin
@@ -144,11 +154,19 @@ module blr_post_window
     end
   end
 
-  // Take the magnitude for the unsigned divider
+  // Take the magnitude for the unsigned divider, the lower half first and the upper half with
+  // its carry in the next cycle
+  assign sum_inverted = sum[MAG_W-1:0] ^ {MAG_W{sum[SUM_W-1]}};
+  assign magnitude_lo = {1'b0, sum_inverted[MAG_LO_W-1:0]} + (MAG_LO_W + 1)'(sum[SUM_W-1]);
+
   always_ff @(posedge i_clk) begin
     if (state_r == WIN_ABS) begin
-      negative_r  <= sum[SUM_W-1];
-      magnitude_r <= sum[SUM_W-1] ? MAG_W'(-sum) : MAG_W'(sum);
+      negative_r <= sum[SUM_W-1];
+      magnitude_r <= {sum_inverted[MAG_W-1:MAG_LO_W], magnitude_lo[MAG_LO_W-1:0]};
+      magnitude_carry_r <= magnitude_lo[MAG_LO_W];
+    end else if (state_r == WIN_ABS_HI) begin
+      magnitude_r[MAG_W-1:MAG_LO_W] <= magnitude_r[MAG_W-1:MAG_LO_W]
+          + (MAG_W - MAG_LO_W)'(magnitude_carry_r);
     end
   end
 
@@ -163,6 +181,8 @@ module blr_post_window
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> i_lag.beam == beam_r);
   a_first_flag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> i_lag.first == first_r);
+  a_sum_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == WIN_ABS |-> sum_settled);
   a_sum_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    state_r == WIN_ABS |-> sum[SUM_W-1:SUM_W-2] != 2'b01 && sum[SUM_W-1:SUM_W-2] != 2'b10);
