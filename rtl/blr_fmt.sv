@@ -53,7 +53,6 @@ module blr_fmt
   localparam logic [COUNT_W-1:0] ALL_BEAMS = COUNT_W'(NUM_BEAMS);
   localparam logic [BEAM_W-1:0] LAST_BEAM = BEAM_W'(NUM_BEAMS - 1);
   localparam int CHIP_SAMPLES_W = PERIODS_W + CHIP_DIV_W;
-  localparam int FRAME_SAMPLES_W = CHIP_SAMPLES_W + STATE_W;
 
   // Frame state
   logic held_r;
@@ -74,7 +73,8 @@ module blr_fmt
   logic [STATE_W-1:0] bg_lo_addr_r;
   logic diag_r;
   logic [CHIP_SAMPLES_W-1:0] chip_samples_r;
-  logic [FRAME_SAMPLES_W-1:0] frame_samples_less_one;
+  logic [LAG_W-1:0] diag_samples_less_one;
+  logic diag_saturate;
   logic [LAG_W-1:0] lag_last_r;
   logic [LAG_W-1:0] diag_last_r;
 
@@ -125,6 +125,17 @@ module blr_fmt
     end
   end
 
+  // PERIODS x D, where D is 1, 2, 4 or 8
+  function automatic logic [CHIP_SAMPLES_W-1:0] chip_samples(input logic [PERIODS_W-1:0] periods,
+                                                             input logic [CHIP_DIV_W-1:0] chip_div);
+    case (chip_div)
+      4'd2: chip_samples = CHIP_SAMPLES_W'(periods) << 1;
+      4'd4: chip_samples = CHIP_SAMPLES_W'(periods) << 2;
+      4'd8: chip_samples = CHIP_SAMPLES_W'(periods) << 3;
+      default: chip_samples = CHIP_SAMPLES_W'(periods);
+    endcase
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_r <= 1'b0;
@@ -154,19 +165,20 @@ module blr_fmt
         bg_hi_r <= i_frame.fc.cfg.bg_hi;
         bg_lo_addr_r <= i_frame.fc.drv.bg_lo_addr;
         diag_r <= i_frame.fc.cfg.diag;
-        chip_samples_r <= i_frame.fc.cfg.periods * i_frame.fc.cfg.chip_div;
+        chip_samples_r <= chip_samples(i_frame.fc.cfg.periods, i_frame.fc.cfg.chip_div);
       end
       if (prime_r) begin
         lag_last_r <= code_period(m_r) - 1'b1;
-        diag_last_r <= (frame_samples_less_one >= FRAME_SAMPLES_W'(DIAG_SAMPLES - 1)) ?
-            LAG_W'(DIAG_SAMPLES - 1) : frame_samples_less_one[LAG_W-1:0];
+        diag_last_r <= diag_saturate ? LAG_W'(DIAG_SAMPLES - 1) : diag_samples_less_one;
       end
     end
   end
 
-  // PERIODS x N x D - 1 in one add, since -x - 1 is ~x
-  assign frame_samples_less_one = (FRAME_SAMPLES_W'(chip_samples_r) << m_r)
-      + ~FRAME_SAMPLES_W'(chip_samples_r);
+  // Clamp PERIODS x N x D - 1 to the capture length without a wide add. With
+  // N = 2^m - 1 the frame holds 4,096 samples or more exactly when PERIODS x D
+  // exceeds 2^(12 - m), and below that the low 12 bits of the frame length are exact.
+  assign diag_saturate = chip_samples_r > CHIP_SAMPLES_W'(DIAG_SAMPLES >> m_r);
+  assign diag_samples_less_one = (chip_samples_r[LAG_W-1:0] << m_r) + ~chip_samples_r[LAG_W-1:0];
 
   assign o_ready = !held_r;
   assign o_release = release_r;
