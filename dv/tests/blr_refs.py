@@ -44,9 +44,10 @@ def check_code_period(chips, m, poly, phase):
 def check_float_reference(record, x, cfg, rcorr):
     """Profiles against the float64 reference within 0.5 output LSB.
 
-    Float64 is allowed a rounding error of 4 m ulp of the largest |r(d)| (in
-    correlation LSB, times d^2 for p2), which bounds the error of the FFT
-    and of the mean far below the half LSB of any output."""
+    Float64 is allowed a rounding error of 4 m ulp of the sum of |x[k]| (in
+    correlation LSB, times d^2 for p2). The FFT's error grows with the size of
+    the input, not of the result, so a flat background with small echoes needs
+    this bound. It stays far below the half LSB of any output."""
     code = model.code_bits(cfg.m, cfg.poly, cfg.phase)
     scale = float(1 << (cfg.m - 1))
     eps = np.finfo(np.float64).eps
@@ -59,8 +60,8 @@ def check_float_reference(record, x, cfg, rcorr):
         words = [model.decode_profile_word(record[profile_base + 8 * d]) for d in range(cfg.n)]
         m1 = np.array([w[0] for w in words], dtype=np.float64)
         m2 = np.array([w[1] for w in words], dtype=np.float64)
-        r_max = float(np.max(np.abs(np.asarray(model.correlate(x[beam], code), dtype=np.float64))))
-        slack = 4 * cfg.m * eps * max(r_max, 1.0) / scale
+        x_sum = float(np.sum(np.abs(np.asarray(x[beam], dtype=np.float64))))
+        slack = 4 * cfg.m * eps * max(x_sum, 1.0) / scale
         lsb1 = 2.0 ** header["e1"]
         err1 = np.abs(m1 * lsb1 - p1)
         worst = int(np.argmax(err1 - 0.5 * lsb1))
