@@ -56,13 +56,22 @@ TOP_TESTS := single_echo background beam_delays random_profiles bus_stalls adc_g
   registers go_stop ring_full irq_handler reset_midway references guard_on_change \
   diag_capture restart_guard bus_error go_toggle long_m12_frame
 OPTION_TESTS := single_echo random_profiles registers references
+PERF_TESTS := target_rate full_window min_frame_m7 min_frame_m8 min_frame_m9 min_frame_m10 \
+  min_frame_m11 bus_utilization configure_and_go near_ties
+CORNER_TESTS := echo_cases threshold_tie noise_threshold mid_frame_change change_to_shorter_code \
+  clipped_period overrun reject_while_running diag_to_normal reset_during_transform \
+  same_cycle_events
 
 # The longest runs come first so that make -j starts them early
-RUN_NAMES := full-long_m12_frame fmt-random_mix fmt-degrees unit-post unit-dma \
-  $(addprefix fmt-,$(filter-out random_mix degrees,$(FMT_TESTS))) \
-  $(addprefix full-,$(filter-out long_m12_frame,$(TOP_TESTS))) \
+LONG_RUNS := perf-target_rate perf-full_window perf-min_frame_m11 perf-near_ties \
+  full-long_m12_frame fmt-random_mix
+RUN_NAMES := $(LONG_RUNS) $(filter-out $(LONG_RUNS), \
+  unit-post unit-dma $(addprefix fmt-,$(FMT_TESTS)) \
+  $(addprefix full-,$(TOP_TESTS)) \
+  $(addprefix perf-,$(PERF_TESTS)) \
+  $(addprefix corner-,$(CORNER_TESTS)) \
   $(addprefix noecho-,$(OPTION_TESTS)) \
-  $(addprefix norcorr-,$(OPTION_TESTS))
+  $(addprefix norcorr-,$(OPTION_TESTS)))
 
 test: test-model
 	@rm -rf $(RUNS)
@@ -101,6 +110,12 @@ $(RUNS)/noecho-%/status:
 
 $(RUNS)/norcorr-%/status:
 	$(call run_group,$(RUNS)/norcorr-$*,blr_tb_top,test_top,$(TOP_TB_F),$(PY_PATH),test_top\.test_$*$$,$(PARAMS_norcorr))
+
+$(RUNS)/perf-%/status:
+	$(call run_group,$(RUNS)/perf-$*,blr_tb_top,test_perf,$(TOP_TB_F),$(PY_PATH),test_perf\.test_$*$$,$(PARAMS_full))
+
+$(RUNS)/corner-%/status:
+	$(call run_group,$(RUNS)/corner-$*,blr_tb_top,test_corner,$(TOP_TB_F),$(PY_PATH),test_corner\.test_$*$$,$(PARAMS_full))
 
 TOP_TB_F := $(DV)/tb/tb.f
 

@@ -551,7 +551,10 @@ Overruns and drops
 Two bank sets alternate between accumulating a frame and being processed. If
 a frame starts while no set is free, the frame is timed and transmitted as
 usual but not accumulated. It is counted in OVERRUNS and sets
-IRQ_STATUS.OVERRUN, and the next frame tries again.
+IRQ_STATUS.OVERRUN, and the next frame tries again. A set becomes free when the
+output pass of its last beam has read its last word. After a change to a
+shorter code, the last frame of the old code can still be in the chain when
+the second frame of the new code starts, so that frame can be an overrun.
 
 When an accumulated frame passes to the processing chain it claims the ring
 entry at index RING_WR plus the number of frames claimed but not completed.
