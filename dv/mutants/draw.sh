@@ -4,13 +4,15 @@
 # Usage: dv/mutants/draw.sh                  first draw, 30 rows
 #        dv/mutants/draw.sh --add UNIT CLASS  one more row for UNIT, CLASS control or data
 #        dv/mutants/draw.sh --list UNIT       candidate lines of UNIT
+#        dv/mutants/draw.sh --remove ID REASON  move a row that does not build or whose line is gone to removed.tsv
 #
 # The first draw is kept. Later draws only append rows and never redraw a line
-# that is already in the table.
+# that is in the table or was removed from it.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
+removed=dv/mutants/removed.tsv
 header='# Deliberate test bugs: every row is a one-line RTL fault that is applied only to a copy of rtl/ under build/mutants/, never to rtl/ itself.'
 columns=$'id\tunit\tfile\tline\told\tnew\toperator\tclass\ttest\toutcome'
 
@@ -24,7 +26,7 @@ units=(
   "fmt      blr_fmt.sv,blr_fmt_stream.sv,blr_fmt_xform.sv 2 1 fmt-delta_background"
   "post     blr_post.sv,blr_post_acc.sv,blr_post_full.sv,blr_post_mul.sv,blr_post_out.sv,blr_post_round.sv,blr_post_window.sv 1 2 unit-post"
   "div      blr_div.sv                        1 1 unit-post"
-  "echo     blr_echo.sv,blr_echo_div.sv       1 1 unit-post"
+  "echo     blr_echo.sv,blr_echo_div.sv       1 1 full-single_echo"
   "dma      blr_dma.sv,blr_dma_pack.sv,blr_dma_wdata.sv 2 1 full-bus_error"
   "fifo     blr_fifo.sv                       1 1 unit-post"
   "csr      blr_csr.sv                        1 2 full-registers"
@@ -98,7 +100,7 @@ sites() {
       ["lor_to_land", qr/ \|\| /],
       ["bit_swap",    qr/(?:1\x27b[01]|(?<![\w\x27])\x27[01](?!\w))/],
       ["drop_not",    qr/(?:~(?=[\w(])|!(?=[\w(]))/],
-      ["shift_swap",  qr/(?:<<|>>)(?!=)/],
+      ["shift_swap",  qr/(?:<<<|>>>|<<|>>)(?!=)/],
       ["index_plus1", qr/\[[a-z_][\w.]*\]/],
       ["const_plus1", qr/(?:\x27d\d+|\x27\(\d+\)|\[\d+\])/],
     );
@@ -147,7 +149,7 @@ apply() {
     } elsif ($op eq "drop_not") {
       $tail =~ s/^[~!]// or die;
     } elsif ($op eq "shift_swap") {
-      $tail =~ s/^(<<|>>)/$1 eq "<<" ? ">>" : "<<"/e or die;
+      $tail =~ s/^(<<<|>>>|<<|>>)/(my $x = $1) =~ tr{<>}{><}; $x/e or die;
     } elsif ($op eq "index_plus1") {
       $tail =~ s/^\[([^\]]+)\]/[$1 + 1]/ or die;
     } elsif ($op eq "const_plus1") {
@@ -165,7 +167,8 @@ draw_rows() {
   local pool
   pool=$(candidates "${list[@]}" | awk -F'\t' -v c="$class" '$3 == c' |
     while IFS=$'\t' read -r file line cls text; do
-      if [[ -f $table ]] && awk -F'\t' -v f="rtl/${file##*/}" -v l="$line" '$3 == f && $4 == l {found = 1} END {exit !found}' "$table"; then
+      if cat "$table" "$removed" 2>/dev/null |
+        awk -F'\t' -v f="rtl/${file##*/}" -v l="$line" '$3 == f && $4 == l {found = 1} END {exit !found}'; then
         continue
       fi
       if [[ -n $(sites "$text") ]]; then
@@ -210,11 +213,24 @@ if [[ ${1:-} == --list ]]; then
   exit 0
 fi
 
+if [[ ${1:-} == --remove ]]; then
+  [[ $# -eq 3 ]] || { echo "usage: $0 --remove ID REASON" >&2; exit 2; }
+  row=$(awk -F'\t' -v id="$2" '$1 == id' "$table")
+  [[ -n $row ]] || { echo "draw: no row $2" >&2; exit 1; }
+  [[ -f $removed ]] || printf '# Rows taken out of the mutant table\nid\tunit\tfile\tline\told\tnew\toperator\tclass\ttest\treason\n' >"$removed"
+  cut -f1-9 <<<"$row" | tr -d '\n' >>"$removed"
+  printf '\t%s\n' "$3" >>"$removed"
+  awk -F'\t' -v id="$2" '$1 != id' "$table" >"$table.tmp" && mv "$table.tmp" "$table"
+  echo "draw: $2 removed ($3)"
+  exit 0
+fi
+
 if [[ ${1:-} == --add ]]; then
   [[ $# -eq 3 ]] || { echo "usage: $0 --add UNIT control|data" >&2; exit 2; }
   [[ -f $table ]] || { echo "draw: no table yet, run without --add first" >&2; exit 1; }
   read -r unit files _ _ test <<<"$(unit_row "$2")"
-  last=$(awk -F'\t' '/^m[0-9]/ {sub(/^m/, "", $1); if ($1 + 0 > n) n = $1 + 0} END {print n + 0}' "$table")
+  last=$(cat "$table" "$removed" 2>/dev/null |
+    awk -F'\t' '/^m[0-9]/ {sub(/^m/, "", $1); if ($1 + 0 > n) n = $1 + 0} END {print n + 0}')
   echo "draw: adding one $3 row for $unit as m$(printf %02d $((last + 1)))"
   draw_rows "$unit" "$files" "$3" 1 "$test" "$unit-$3-add$((last + 1))" $((last + 1)) >>"$table"
   exit 0
