@@ -181,6 +181,50 @@ bytes, and writes the final descriptor once every earlier response has
 returned. It keeps up to 32 bursts outstanding and issues write data in
 address order.
 
+Implementation notes
+--------------------
+
+The sequencer does not keep a 64-deep history of the emitter. Its reference
+side replays each frame with its own counters, started ``DMAX`` samples after
+the emitter side from a one-deep handoff. This works because every frame and
+guard is at least 127 samples long, and an assertion checks it.
+
+Each ingest delay line is a 64 x 12 register array (768 bits, below the size
+at which the RAM wrapper maps to macros). Its read address is the write
+address plus DELAY[b], taken from the reference-side configuration of the
+step, so a new DELAY applies from the first sample of its frame.
+
+With ``BLR_ASAP7_MACROS`` defined, the RAM wrapper builds a 512 x 40 lane from
+four 128 x 64 register-file macros. Only the addressed macro row is read, and
+a registered row select picks its output, so the read latency is one cycle in
+both builds. The unused 24 bits of each macro word are written as zero.
+
+The transform visits the groups of a pass in address order. With a butterfly
+pipeline of four cycles (read, operand register, add, write), every word is
+read at least four cycles after its last write, so passes follow each other
+without stalls. A beam takes ``m x 2^m / 8 + 4`` cycles, the extra cycles
+being the drain at the beam boundary, because one beam select serves the read
+and write ports.
+
+Post-processing holds two frame slots. Its dividers are radix-4 restoring
+dividers with a three-part fix-up for the floor of negative quotients. The
+``v_t x d^2`` product is formed in seven stages from 16 x 8 partial products,
+with a separate copy of ``d^2`` for every chunk to keep the fan-out low. The
+output pass runs on credits toward a 16-entry queue, so it sustains one lag
+per cycle. A beam's header leaves only after its last profile word.
+
+The echo detector keeps the four largest local maxima in a sorted list and
+applies the threshold to the list after the pass, which gives the same result
+because the threshold is monotone in ``r``. Lags 0 and 1 are fed through the
+three-lag window again after the last lag to close the circle. Four dividers,
+one per list entry, form the offsets in parallel, and the list is ready about
+28 cycles after the last lag.
+
+The DMA engine packs profile words through a 32-deep FIFO into bursts that
+close on 128-byte lines. The first data burst of a frame and the final
+descriptor issue only when no response is owed. Write data may be presented
+with its address, before the address handshake, as AXI allows.
+
 Unit ports
 ----------
 
@@ -250,7 +294,7 @@ Budgets
    * - Transform
      - 40 bits signed, every lag below ``2^39``
    * - Transform of one beam
-     - ``m x 2^m / 8`` cycles plus a drain of at most 8 cycles per pass
+     - ``m x 2^m / 8 + 4`` cycles
    * - ``v_t`` before rounding
      - 41 integer bits and 40 fraction bits, shift 0 to 10
    * - ``v_t x d^2`` before rounding
