@@ -1,0 +1,108 @@
+# Bichir-LRP
+
+Bichir-LRP is an eight-beam ranging processor for coded continuous-wave
+laser-diode lidar. It drives eight emitter bits with a maximal-length code of
+degree 7 to 12, takes eight 12-bit ADC streams on one clock (450 MHz in the
+reference flow), accumulates every beam over many code periods and computes
+the exact circular correlation with a fast M-sequence transform. It then
+removes the background, applies range correction, lists up to four echoes per
+beam and writes every frame into a descriptor ring over AXI4. Firmware drives
+it over AXI4-Lite.
+
+```
+ ADC x8 --> blr_ingest --> blr_accum <--> banks: 2 sets x 8 beams x 8 lanes <--> blr_fmt
+               ^               |                                                    |
+ emitter <-- blr_seq           +------- frame handoff ------+        3 lag-order streams
+               ^                                            v                       v
+ AXI4-Lite --> blr_csr (staging, check, IRQ)           blr_dma <-- blr_post (+ blr_echo)
+                                                            |
+                                                            +--> AXI4 write master
+```
+
+## Features
+
+- Code LFSR with programmable taps and start phase for m = 7 to 12, eight
+  registered emitter bits, and the alignment pattern for diagnostics.
+- Chips of 1, 2, 4 or 8 samples (integrate-and-dump), a per-beam distance
+  offset of 0 to 63 samples, and clip counting.
+- Two bank sets of eight beam banks, each in eight 512 x 40 lanes behind one
+  1R1W RAM wrapper, switched by owner and never arbitrated.
+- In-place Walsh-Hadamard transform at eight words per cycle, and three
+  lag-order read-out streams that overlap the statistics of three beams.
+- Background mean and noise over a window, background-subtracted and
+  range-corrected profiles as signed 32-bit mantissas with one block exponent
+  each, rounded half to even exactly.
+- Echo list of the four largest circular local maxima above a threshold, with
+  parabolic sub-bin offsets.
+- Descriptor ring of 16 entries over a 64-bit AXI4 write master with bursts of
+  up to 16 beats, 32 outstanding, frame-atomic completion and whole-frame drop
+  when the ring is full.
+- AXI4-Lite registers with a staged, checked and shadowed frame
+  configuration, counters and one interrupt line.
+- Build options `BLR_ECHO=0` (no echo detector) and `BLR_RCORR=0` (no range
+  correction), both linted, elaborated and tested.
+
+The specification is `doc/interface.rst`, the design is described in
+`doc/design.rst`, and `doc/design_review.rst` lists the faults found in the
+plan and the tests that cover them. Software finds the register map and
+record layout in `sw/blr_regs.h`.
+
+## Using it
+
+```
+make lint           # Verilator -Wall and slang on every build
+make elab           # synthesis lint: no latch, loop, undriven or multiply driven net
+make -j8 test       # reference model self-tests, unit and top-level tests, then a summary
+make mutants        # planted one-line faults against the tests
+make synth          # full-size synthesis for ASAP7 at the slow corner, 450 MHz
+```
+
+The tests use cocotb 2.1 with cocotbext-axi, galois and NumPy
+(`dv/requirements.txt`). `.ci/run` installs them into a virtual environment
+and runs `make lint elab test mutants`. The proprietary tools and the commands
+the project gives them are kept in `tools/`, whose README names the tool and
+version for every step.
+
+## Measured results
+
+Each figure was measured on this design by the make target named beside it.
+The tests ran on the simulator with the design's assertions enabled.
+
+| Result | Figure | Measured by |
+| --- | --- | --- |
+| Tests | 76 passed, 0 failed (model self-tests separately: 25 passed) | `make test` |
+| Planted faults | 30 drawn, 28 killed, 2 proven equivalent, none waived | `make mutants` |
+| Throughput target: m = 12, D = 1, 16 periods, AWREADY and WREADY low 30 %, responses up to 256 cycles late | 3 frames, no drop, no overrun, chain 59,790 to 60,068 cycles per 65,520-sample frame (margin at least 8.3 %) | `make test` (`perf-target_rate`) |
+| Window of all 4,095 lags at m = 12 | margin at least 3,772 cycles (5.8 %), no overrun | `make test` (`perf-full_window`) |
+| Smallest accepted frame with the widest window, m = 7 to 11 | no overrun, margin 41.5 % (m = 7) down to 11.3 % (m = 10) | `make test` (`perf-min_frame_m7` to `_m11`) |
+| Write channel with every response 256 cycles late | one beat per cycle through each profile stream, 0.83 beats per cycle over a whole entry | `make test` (`perf-bus_utilization`) |
+| Transform of one beam | ``m x 2^m / 8 + 4`` cycles (116 at m = 7, 6,148 at m = 12) | `make test` (`fmt-degrees`) |
+| Profiles | bit-exact to the model, within 0.5 output LSB of float64 | every record of `make test` |
+| Echo position | within 1/64 bin of the float64 parabola, 1-LSB echo listed beside a 2,000-LSB echo | `make test` (`corner-echo_cases`) |
+| Synthesis, ASAP7 slow corner, 450 MHz, full size | 138,241 cells, 160,452 um2 (140,896 um2 of it in macros), 512 register-file macros, no latch | `make synth` |
+| Worst setup slack | +40.7 ps by the synthesis estimate with clock tree and port buffers, -31.1 ps against the ideal clock before repair | `make synth` |
+
+`make -j8 test` takes about 8 minutes on 8 cores and `make mutants` about 4.
+
+## Known issues
+
+Each item below is a known limit of this release.
+
+- A gap in ADC valid pauses the code but not the light in flight, so returns
+  that arrive after a gap land one lag early (design review DR11). The block
+  counts valid samples and has no valid-cadence monitor yet.
+- The butterfly adder of the transform (`u_fmt.u_xform`, `op_upper_r` to
+  `wr_data_r`) misses the ideal clock by 31.1 ps in `make synth` before
+  repair. It meets by the synthesis estimate (+40.7 ps). Two timing passes
+  have been made.
+- Layout (`make pnr`) and the equivalence check of netlists are not set up.
+  `syn/config.mk` holds the layout settings, but the bank lanes are 512 words
+  at every `M_MAX`, so a reduced-size layout still places 512 macros.
+- Line and branch coverage and the formal proofs are not set up yet.
+- A diagnostic frame needs about `8 x min(4096, frame)` cycles to write, so
+  shorter diagnostic frames are followed by overruns, as the specification
+  states.
+- Not tested: a RING_RD write in the cycle of a claim, and back-pressure on
+  the register port's B and R channels. The p1 exponent above zero is
+  reached only in the post-processing unit test, because the top level needs
+  about a million cycles for it.
