@@ -82,7 +82,7 @@ The tests ran on the simulator with the design's assertions enabled.
 | Synthesis, ASAP7 slow corner, 450 MHz, full size | 138,241 cells, 160,452 um2 (140,896 um2 of it in macros), 512 register-file macros, no latch | `make synth` |
 | Worst setup slack | +40.7 ps by the synthesis estimate with clock tree and port buffers, -31.1 ps against the ideal clock before repair | `make synth` |
 
-`make -j8 test` takes about 8 minutes on 8 cores and `make mutants` about 4.
+On 8 cores `.ci/run` (install, lint, elab, test and mutants) takes about 10.5 minutes.
 
 ## Known issues
 
