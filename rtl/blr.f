@@ -16,6 +16,7 @@ blr_echo.sv
 blr_post_acc.sv
 blr_post_mul.sv
 blr_post_round.sv
+blr_post_sub.sv
 blr_post_window.sv
 blr_post_full.sv
 blr_post_out.sv

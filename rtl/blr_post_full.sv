@@ -35,8 +35,6 @@ module blr_post_full
   localparam int FRAC_SUM_W = FRAC_W + 1 + ABS_HI_W;
   localparam int INT_LO_W = ABS_SUM_W / 2;
   localparam int DIVIDEND_LO_W = FRAC_W + INT_LO_W;
-  localparam int V_LO_W = V_INT_W / 2;
-  localparam int V_HI_W = V_INT_W - V_LO_W;
   localparam int Q2_LO_W = Q2_W / 2;
   localparam longint FIT_HI = 64'sd4294967294;
   localparam longint FIT_LO = -64'sd4294967297;
@@ -88,10 +86,7 @@ module blr_post_full
   logic signed [XF_W-1:0] in_value_r;
   logic [LAG_W-1:0] in_lag_r;
   logic in_last_r;
-  logic signed [V_INT_W-1:0] in_wide;
   logic d_valid_r;
-  logic [V_LO_W:0] d_low_r;
-  logic [V_HI_W-1:0] d_high_r;
   logic [LAG_W-1:0] d_lag_r;
   logic d_last_r;
   logic v_valid_r;
@@ -251,20 +246,20 @@ module blr_post_full
     in_last_r  <= i_lag.last;
   end
 
-  // Subtract the mean over two cycles, the lower half first and the upper half with its borrow
-  assign in_wide = V_INT_W'(in_value_r);
+  // Subtract the mean over two cycles
+  blr_post_sub u_sub (
+      .i_clk      (i_clk),
+      .i_value    (in_value_r),
+      .i_mean_ceil(mean_ceil_r),
+      .o_v_int    (v_int_r)
+  );
 
   always_ff @(posedge i_clk) begin
-    d_low_r  <= {1'b0, in_wide[V_LO_W-1:0]} - {1'b0, mean_ceil_r[V_LO_W-1:0]};
-    d_high_r <= in_wide[V_INT_W-1:V_LO_W];
     d_lag_r  <= in_lag_r;
     d_last_r <= in_last_r;
   end
 
   always_ff @(posedge i_clk) begin
-    v_int_r <= {
-      d_high_r - mean_ceil_r[V_INT_W-1:V_LO_W] - V_HI_W'(d_low_r[V_LO_W]), d_low_r[V_LO_W-1:0]
-    };
     v_lag_r <= d_lag_r;
     v_last_r <= d_last_r;
     v_window_r <= (d_lag_r >= i_bg_lo) && (d_lag_r <= i_bg_hi);

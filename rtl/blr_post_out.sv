@@ -38,8 +38,6 @@ module blr_post_out
 
   localparam int FIFO_DEPTH = 16;
   localparam int CREDIT_W = $clog2(FIFO_DEPTH + 1);
-  localparam int V_LO_W = V_INT_W / 2;
-  localparam int V_HI_W = V_INT_W - V_LO_W;
 
   typedef enum logic [2:0] {
     OUT_IDLE,
@@ -87,10 +85,12 @@ module blr_post_out
   logic signed [XF_W-1:0] d_value_r;
   logic [LAG_W-1:0] d_lag_r;
   logic d_last_r;
-  logic [V_LO_W:0] d_low_r;
-  logic [V_HI_W-1:0] d_high;
+  logic signed [V_INT_W-1:0] v_int;
   logic v_valid_r;
-  out_tag_t v_tag_r;
+  logic v_last_r;
+  logic [LAG_W-1:0] v_lag_r;
+  logic signed [XF_W-1:0] v_value_r;
+  out_tag_t v_tag;
   logic m_valid;
   out_tag_t m_tag;
   logic [ROUND_LAT-1:0] r_valid_r;
@@ -248,24 +248,30 @@ module blr_post_out
     in_last_r  <= i_lag.last;
   end
 
-  // Subtract the mean over two cycles, the lower half first and the upper half with its borrow
+  // Subtract the mean over two cycles
+  blr_post_sub u_sub (
+      .i_clk      (i_clk),
+      .i_value    (in_value_r),
+      .i_mean_ceil(mean_ceil_r),
+      .o_v_int    (v_int)
+  );
+
   always_ff @(posedge i_clk) begin
     d_value_r <= in_value_r;
     d_lag_r   <= in_lag_r;
     d_last_r  <= in_last_r;
-    d_low_r   <= {1'b0, in_value_r[V_LO_W-1:0]} - {1'b0, mean_ceil_r[V_LO_W-1:0]};
   end
-
-  assign d_high = V_HI_W'(d_value_r >>> V_LO_W);
 
   always_ff @(posedge i_clk) begin
-    v_tag_r.last <= d_last_r;
-    v_tag_r.lag <= d_lag_r;
-    v_tag_r.value <= d_value_r;
-    v_tag_r.v_int <= {
-      d_high - mean_ceil_r[V_INT_W-1:V_LO_W] - V_HI_W'(d_low_r[V_LO_W]), d_low_r[V_LO_W-1:0]
-    };
+    v_last_r  <= d_last_r;
+    v_lag_r   <= d_lag_r;
+    v_value_r <= d_value_r;
   end
+
+  assign v_tag.last  = v_last_r;
+  assign v_tag.lag   = v_lag_r;
+  assign v_tag.value = v_value_r;
+  assign v_tag.v_int = v_int;
 
   // Multiply by d^2
   generate
@@ -278,10 +284,10 @@ module blr_post_out
           .i_clk(i_clk),
           .i_rst_n(i_rst_n),
           .i_valid(v_valid_r),
-          .i_v_int(v_tag_r.v_int),
+          .i_v_int(v_tag.v_int),
           .i_v_frac(v_frac_r),
-          .i_lag(v_tag_r.lag),
-          .i_tag(v_tag_r),
+          .i_lag(v_tag.lag),
+          .i_tag(v_tag),
           .o_valid(m_valid),
           .o_product(m_product),
           .o_tag(m_tag)
@@ -299,7 +305,7 @@ module blr_post_out
       );
     end else begin : g_no_rcorr
       assign m_valid = v_valid_r;
-      assign m_tag   = v_tag_r;
+      assign m_tag   = v_tag;
       assign mant2   = '0;
       assign fits2   = 1'b1;
     end

@@ -5,6 +5,7 @@
 ../../../rtl/blr_post_acc.sv
 ../../../rtl/blr_post_mul.sv
 ../../../rtl/blr_post_round.sv
+../../../rtl/blr_post_sub.sv
 ../../../rtl/blr_post_window.sv
 ../../../rtl/blr_post_full.sv
 ../../../rtl/blr_post_out.sv
