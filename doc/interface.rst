@@ -99,20 +99,20 @@ reset in mid-operation abandons the frame in flight and every write in
 flight. Because AXI requires both ends of an interface to share one reset, the
 memory subordinate must be reset together with the block. Bank contents are
 not relied upon after reset. In the first cycle after ``i_rst_n`` rises, the
-register port accepts a transfer and an ADC sample is counted like any other.
+register port accepts a transfer. The block is then idle, so ADC samples are
+ignored until a start.
 
 Timebase
 --------
 
-All timing counts valid samples, not clock cycles. Sample ``n`` is the
-``n``-th cycle since reset in which ``i_adc_valid`` is high. When
-``i_adc_valid`` is low nothing advances, and ``o_emit`` holds its value.
-
-Let ``e(n)`` be the value of ``o_emit`` in the cycle in which sample ``n`` is
-presented. ``o_emit`` changes only on a clock edge that samples
-``i_adc_valid`` high, so ``e(n)`` is also the value it holds until sample
-``n`` is taken. The one exception is a start from idle, where ``o_emit``
-takes the first chip of the guard in the cycle after the start is decided.
+While the block runs, all timing counts clock cycles, because the clock is
+the ADC sample clock and light in flight does not pause. Cycle ``t`` is the
+``t``-th rising edge of ``i_clk``. The emitter and the receive side advance
+in every cycle from the start of the first guard until the emitter stops,
+whether ``i_adc_valid`` is high or not. ``e(t)`` is the value of ``o_emit``
+in cycle ``t``, and ``x_b(t)`` is the sample of beam ``b`` on ``i_adc_data``
+in cycle ``t``. A sample is taken only in a cycle in which ``i_adc_valid`` is
+high.
 
 Code
 ~~~~
@@ -133,9 +133,9 @@ from 0 to ``m-1``, so ``a[k]`` is bit 0 of ``S[k]`` and::
 The start state for CFG_PHASE = ``p`` is the state reached after ``p`` steps
 from ``S = 1``. Every period starts at chip 0 with the start state.
 
-A chip lasts CFG_MODE.CHIP_DIV (``D`` = 1, 2, 4 or 8) samples and a period
-lasts ``N x D`` samples. The emitter sends chip ``k`` of the code as
-``e(n) = a[k]`` for each of its ``D`` samples.
+A chip lasts CFG_MODE.CHIP_DIV (``D`` = 1, 2, 4 or 8) cycles and a period
+lasts ``N x D`` cycles. The emitter sends chip ``k`` of the code as
+``e(t) = a[k]`` in each of its ``D`` cycles.
 
 Frames and guard periods
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -151,30 +151,51 @@ returns of the old code, which arrive for up to one old period, out of the
 first frame. Frames then follow each other without gaps while CTRL.GO stays
 set.
 
-The emitter is low while the block is idle. The first sample of the guard is
-the first sample taken after the configuration check has passed and the
-start has been decided, and it is chip 0 of the new code.
+The emitter is low while the block is idle. The first cycle of the guard is
+the cycle after the configuration check has passed and the start has been
+decided, and it carries chip 0 of the new code.
 
 Receive alignment and lags
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The receive side uses the same chip stream, delayed by ``DMAX = 64`` samples,
-and every beam's samples pass a delay line of ``DMAX - DELAY[b]`` samples.
-Together this gives one rule. ADC sample ``n`` of beam ``b`` is accumulated
-into the chip that the emitter sent at sample ``n - DELAY[b]``, if that
-emitter sample belongs to an accumulated period. It is added into that chip's
-bank word in the frame to which that period belongs.
+The receive side uses the same chip stream, delayed by ``DMAX = 64`` cycles,
+and every beam's samples pass a delay line of ``DMAX - DELAY[b]`` cycles.
+Together this gives one rule. Cycle ``t`` of beam ``b`` belongs to the chip
+that the emitter sent in cycle ``t - DELAY[b]``. If that emitter cycle lies
+in an accumulated period of frame ``f``, cycle ``t`` is in the receive window
+of frame ``f`` for beam ``b``, and its sample ``x_b(t)`` is added into that
+chip's bank word of frame ``f``.
 
-A return that reaches the ADC ``DELAY[b] + L x D`` samples after its chip was
+A return that reaches the ADC ``DELAY[b] + L x D`` cycles after its chip was
 sent therefore lands at lag ``L``. Lags run from 0 to ``N - 1``, and one lag
 is one chip, a range bin of ``c / (2 f_s) x D`` (0.333 m to 2.67 m at 450
 MHz). DELAY[b] is the fixed distance offset of each beam (Fully digital
 intensity modulated LIDAR, section 5.1).
 
-Each frame therefore places exactly ``PERIODS x N x D`` samples of every beam,
-each in one bin. A sample equal to 0 or 4095 that the receive rule assigns to
-a frame counts as clipped, in an overrun frame too, and in a diagnostic frame
-also past the captured samples.
+The receive window of a frame holds exactly ``PERIODS x N x D`` cycles of
+every beam, and a complete frame places the sample of each of them in one
+bin. A valid sample equal to 0 or 4095 in a receive window counts as clipped,
+in an overrun, dropped or incomplete frame too, and in a diagnostic frame
+also past the captured samples. A cycle without valid is never counted as
+clipped.
+
+Incomplete frames
+~~~~~~~~~~~~~~~~~
+
+A frame whose receive window, for any beam, contains a cycle in which
+``i_adc_valid`` is low is incomplete. The data on ``i_adc_data`` in such a
+cycle is ignored. An incomplete frame that was being accumulated is discarded
+before the processing chain: it claims no ring entry, writes nothing, does
+not advance RING_WR, and its bank set is free again as soon as the last write
+of the frame has retired. It increments GAPS and sets STATUS.GAP and
+IRQ_STATUS.GAP. A diagnostic frame follows the same rule.
+
+An incomplete frame keeps its frame number, as an overrun or dropped frame
+does, so the next written frame shows the gap in its frame number. The next
+frame is timed and accumulated normally, with no guard, because the code has
+not changed. An overrun frame is counted as an overrun only, whatever its
+samples. A cycle without valid has no effect while the block is idle, during
+a guard, or in any cycle that lies in no receive window.
 
 Correlation
 ~~~~~~~~~~~
@@ -344,6 +365,12 @@ copy of the frame configuration.
      - RO
      - 0
      - frames are being timed
+   * - 
+     - STATUS.GAP
+     - 5
+     - RO
+     - 0
+     - an incomplete frame was discarded since GAPS was last written
    * - 0x00C
      - FRAMES
      - 31:0
@@ -368,6 +395,12 @@ copy of the frame configuration.
      - RO, clear
      - 0
      - entries with at least one non-OKAY write response
+   * - 0x01C
+     - GAPS
+     - 31:0
+     - RO, clear
+     - 0
+     - incomplete frames discarded because of a cycle without ADC valid
    * - 0x020 + 4b
      - CLIP[b]
      - 31:0
@@ -376,13 +409,13 @@ copy of the frame configuration.
      - clipped samples of beam ``b``, wrapping
    * - 0x040
      - IRQ_STATUS
-     - 5:0
+     - 6:0
      - W1C
      - 0
-     - FRAME 0, BUS_ERROR 1, DROP 2, OVERRUN 3, REJECT 4, IDLE 5
+     - FRAME 0, BUS_ERROR 1, DROP 2, OVERRUN 3, REJECT 4, IDLE 5, GAP 6
    * - 0x044
      - IRQ_ENABLE
-     - 5:0
+     - 6:0
      - RW
      - 0
      - ``o_irq`` is high while any enabled status bit is set
@@ -735,3 +768,15 @@ Where requests meet
      - the block restarts from idle with a new commit
    * - An IRQ_STATUS clear and a new event on one bit
      - the bit stays set
+   * - A staged register written in the cycle of a frame boundary
+     - the write changes the staging copy only, and the boundary applies the pending copy as it was
+   * - COMMIT written in the cycle of a frame boundary
+     - the boundary applies the pending copy that was there before the COMMIT, if any, and the new snapshot is checked afterwards and can become active at a later boundary
+   * - BREADY held low
+     - BVALID and BRESP hold until taken. Every accepted write takes effect once, in the order accepted, with one response each, in order. How many writes are accepted ahead of a held response is free.
+   * - RREADY held low
+     - RVALID and RDATA hold until taken, and no further read is accepted meanwhile. A write accepted while a read response waits takes effect, and the held RDATA does not change.
+   * - A cycle without ADC valid in the last cycle of a receive window
+     - the frame is incomplete and is discarded
+   * - A cycle without ADC valid in the first cycle after a receive window ends
+     - no effect on that frame
