@@ -109,7 +109,9 @@ While the block runs, all timing counts clock cycles, because the clock is
 the ADC sample clock and light in flight does not pause. Cycle ``t`` is the
 ``t``-th rising edge of ``i_clk``. The emitter and the receive side advance
 in every cycle from the start of the first guard until the emitter stops,
-whether ``i_adc_valid`` is high or not. ``e(t)`` is the value of ``o_emit``
+whether ``i_adc_valid`` is high or not, and the receive side goes on after
+the emitter stops until the receive windows of the last frame have closed
+for every beam. ``e(t)`` is the value of ``o_emit``
 in cycle ``t``, and ``x_b(t)`` is the sample of beam ``b`` on ``i_adc_data``
 in cycle ``t``. A sample is taken only in a cycle in which ``i_adc_valid`` is
 high.
@@ -158,13 +160,14 @@ decided, and it carries chip 0 of the new code.
 Receive alignment and lags
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The receive side uses the same chip stream, delayed by ``DMAX = 64`` cycles,
-and every beam's samples pass a delay line of ``DMAX - DELAY[b]`` cycles.
-Together this gives one rule. Cycle ``t`` of beam ``b`` belongs to the chip
-that the emitter sent in cycle ``t - DELAY[b]``. If that emitter cycle lies
-in an accumulated period of frame ``f``, cycle ``t`` is in the receive window
-of frame ``f`` for beam ``b``, and its sample ``x_b(t)`` is added into that
-chip's bank word of frame ``f``.
+The receive side uses the same chip stream, exactly ``DMAX = 64`` cycles
+behind the emitter, and every beam's samples and valid bits pass a delay line
+of ``DMAX - DELAY[b]`` cycles that shifts in every cycle. Together this gives
+one rule. For frame ``f``, let ``DELAY_f[b]`` be DELAY[b] of the frame's
+active copy. Cycle ``t`` of beam ``b`` is in the receive window of frame
+``f`` when the emitter cycle ``t - DELAY_f[b]`` lies in an accumulated period
+of frame ``f``. Its sample ``x_b(t)`` is then added into the bank word of the
+chip that the emitter sent in that cycle.
 
 A return that reaches the ADC ``DELAY[b] + L x D`` cycles after its chip was
 sent therefore lands at lag ``L``. Lags run from 0 to ``N - 1``, and one lag
@@ -174,10 +177,14 @@ intensity modulated LIDAR, section 5.1).
 
 The receive window of a frame holds exactly ``PERIODS x N x D`` cycles of
 every beam, and a complete frame places the sample of each of them in one
-bin. A valid sample equal to 0 or 4095 in a receive window counts as clipped,
-in an overrun, dropped or incomplete frame too, and in a diagnostic frame
-also past the captured samples. A cycle without valid is never counted as
-clipped.
+bin. Because each frame uses its own DELAY, a DELAY change between two frames
+can make their windows of one beam overlap by up to 63 cycles, or leave up to
+63 cycles that lie in no window. A cycle in two windows belongs to both
+frames. A valid sample equal to 0 or 4095 in a receive window counts as
+clipped, once for every frame whose window holds it (in the frame's header and
+in CLIP[b]), in an overrun, dropped or incomplete frame too, and in a
+diagnostic frame also past the captured samples. A cycle without valid is
+never counted as clipped.
 
 Incomplete frames
 ~~~~~~~~~~~~~~~~~
@@ -188,14 +195,20 @@ cycle is ignored. An incomplete frame that was being accumulated is discarded
 before the processing chain: it claims no ring entry, writes nothing, does
 not advance RING_WR, and its bank set is free again as soon as the last write
 of the frame has retired. It increments GAPS and sets STATUS.GAP and
-IRQ_STATUS.GAP. A diagnostic frame follows the same rule.
+IRQ_STATUS.GAP, all three in one cycle, after the last cycle of the frame's
+windows and at most 100 cycles after the frame's last emitter cycle. A
+diagnostic frame follows the same rule.
 
 An incomplete frame keeps its frame number, as an overrun or dropped frame
-does, so the next written frame shows the gap in its frame number. The next
-frame is timed and accumulated normally, with no guard, because the code has
-not changed. An overrun frame is counted as an overrun only, whatever its
-samples. A cycle without valid has no effect while the block is idle, during
-a guard, or in any cycle that lies in no receive window.
+does, so the next written frame shows the gap in its frame number. The
+discard itself starts no guard, because the code has not changed, and the
+next frame is accumulated normally. A configuration change at that boundary
+starts a guard as usual. An overrun frame is counted as an overrun only,
+whatever its samples. A cycle without valid has no effect when it lies in no
+frame's receive window for any beam. That includes every cycle while the
+block is idle, and every guard cycle past the windows of the frame before the
+guard. A cycle without valid that lies in the windows of two frames makes
+both incomplete.
 
 Correlation
 ~~~~~~~~~~~
@@ -484,7 +497,7 @@ copy of the frame configuration.
      - 5:0
      - RW, S
      - 0
-     - distance offset of beam ``b`` in samples
+     - distance offset of beam ``b`` in cycles
    * - 0x0C0
      - RING_RD
      - 4:0
@@ -571,9 +584,14 @@ PHASE, CHIP_DIV or DIAG starts a guard. Other changes (PERIODS, WIN, ECHO_K,
 DELAY and the ring) apply to the next frame without a guard.
 
 Clearing GO stops the emitter at the end of the current frame, which is still
-processed and written. Clearing GO during a guard stops at once. The block
-then finishes the frames in the chain, waits for every write response, clears
-STATUS.BUSY and sets IRQ_STATUS.IDLE. Setting GO again before the block is
+processed and written, or discarded if it is incomplete. Clearing GO during a
+guard stops the guard at once, and the frame before the guard, if any, is
+still completed under the same rule. ``o_emit`` is low from the first cycle
+after the emitter stops. The receive side runs on until the last frame's
+windows have closed for every beam, so a cycle without valid in that time
+still makes the frame incomplete. The block then finishes the frames in the
+chain, waits for every write response, clears STATUS.BUSY and sets
+IRQ_STATUS.IDLE. A discard of the last frame is counted before IDLE is set. Setting GO again before the block is
 idle is acted on as a start from idle once it is idle. STATUS.BUSY does not cover the
 check that follows GO from idle, so a GO whose check fails returns to idle
 without an IDLE interrupt.
@@ -776,7 +794,13 @@ Where requests meet
      - BVALID and BRESP hold until taken. Every accepted write takes effect once, in the order accepted, with one response each, in order. How many writes are accepted ahead of a held response is free.
    * - RREADY held low
      - RVALID and RDATA hold until taken, and no further read is accepted meanwhile. A write accepted while a read response waits takes effect, and the held RDATA does not change.
-   * - A cycle without ADC valid in the last cycle of a receive window
+   * - A cycle without ADC valid in the last cycle of a receive window of any beam
      - the frame is incomplete and is discarded
-   * - A cycle without ADC valid in the first cycle after a receive window ends
-     - no effect on that frame
+   * - A cycle without ADC valid in the first cycle after the windows of every beam of a frame have ended
+     - no effect on that frame (it can still make the next frame incomplete)
+   * - A cycle without ADC valid in the windows of two frames (different DELAY values, or a DELAY change)
+     - both frames are incomplete and GAPS counts two
+   * - A cycle without ADC valid after GO is cleared, inside the last frame's windows
+     - the last frame is incomplete and is discarded, before IDLE is set
+   * - A GAPS write and a discard in one cycle
+     - GAPS becomes one and STATUS.GAP stays set
