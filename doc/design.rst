@@ -149,6 +149,12 @@ zero and the last pass does not write word 0, whose value ``sum of x`` may
 exceed 40 bits. After the last pass word ``u`` holds ``H[u] = sum over S of
 X[S] (-1)^parity(u & S)``.
 
+A butterfly takes five cycles from the read enable to the write enable: two
+for the bank read, then the operand register, the low half and the write
+register. The 40-bit add is split into two 20-bit adds with the carry of the
+low half registered between them, because one 40-bit carry chain misses 450
+MHz at the slow corner.
+
 The correlation at lag ``d`` is ``r(d) = -H[c_d]`` with ``c_0 = 1`` and
 ``c_{d+1} = readout_step(c_d)``. Each read-out stream steps this generator one
 lag per cycle. Stream 0 is the window pass (lags ``BG_LO`` to ``BG_HI``,
@@ -199,12 +205,12 @@ four 128 x 64 register-file macros. Only the addressed macro row is read, and
 a registered row select picks its output, so the read latency is one cycle in
 both builds. The unused 24 bits of each macro word are written as zero.
 
-The transform visits the groups of a pass in address order. With a butterfly
-pipeline of four cycles (read, operand register, add, write), every word is
-read at least four cycles after its last write, so passes follow each other
-without stalls. A beam takes ``m x 2^m / 8 + 4`` cycles, the extra cycles
-being the drain at the beam boundary, because one beam select serves the read
-and write ports.
+The transform visits the groups of a pass in address order, so a pass reads
+each word at least ``2^(m-4)`` cycles after the previous pass read it (8 at m
+= 7). The write follows the read by five cycles, so every word is written
+before the next pass reads it and passes follow each other without stalls.
+A beam takes ``m x 2^m / 8 + 5`` cycles, the extra cycles being the drain at
+the beam boundary, because one beam select serves the read and write ports.
 
 Post-processing holds two frame slots. Its dividers are radix-4 restoring
 dividers with a three-part fix-up for the floor of negative quotients. The
@@ -294,7 +300,7 @@ Budgets
    * - Transform
      - 40 bits signed, every lag below ``2^39``
    * - Transform of one beam
-     - ``m x 2^m / 8 + 4`` cycles
+     - ``m x 2^m / 8 + 5`` cycles
    * - ``v_t`` before rounding
      - 41 integer bits and 40 fraction bits, shift 0 to 10
    * - ``v_t x d^2`` before rounding

@@ -27,11 +27,12 @@ module blr_fmt_xform
   localparam int PASS_W = M_W;
   localparam int HALF_LANES = LANES / 2;
   localparam int GROUP_SHIFT = 2;
-  localparam int SUM_W = XF_W + 1;
+  localparam int LOW_W = XF_W / 2;
+  localparam int HIGH_W = XF_W - LOW_W;
 
-  // Read enable to write takes the bank latency, the operand register and the butterfly register
-  localparam int XF_LAT = BANK_RD_LAT + 2;
-  localparam int DRAIN_W = 2;
+  // Read enable to write takes the bank latency and the operand, low-half and write registers
+  localparam int XF_LAT = BANK_RD_LAT + 3;
+  localparam int DRAIN_W = $clog2(XF_LAT);
 
   typedef enum logic [1:0] {
     XF_IDLE,
@@ -115,7 +116,20 @@ module blr_fmt_xform
   logic [LANES-1:0][XF_W-1:0] op_own_r;
   logic [LANES-1:0][XF_W-1:0] op_partner_r;
   logic [LANES-1:0] op_upper_r;
-  logic [LANES-1:0][SUM_W-1:0] op_sum;
+  logic [LANES-1:0][XF_W-1:0] op_addend;
+  logic [LANES-1:0][LOW_W:0] op_low_sum;
+
+  // Low-half stage
+  logic low_valid_r;
+  logic low_last_r;
+  logic [LANES-1:0] low_store_r;
+  logic [LANE_ADDR_W-1:0] low_lo_addr_r;
+  logic [LANE_ADDR_W-1:0] low_hi_addr_r;
+  logic [LANES-1:0][LOW_W-1:0] low_sum_r;
+  logic [LANES-1:0] low_carry_r;
+  logic [LANES-1:0][HIGH_W-1:0] low_partner_r;
+  logic [LANES-1:0][HIGH_W-1:0] low_addend_r;
+  logic [LANES-1:0][HIGH_W:0] high_sum;
 
   // Write stage
   logic wr_valid_r;
@@ -126,9 +140,9 @@ module blr_fmt_xform
   logic [LANES-1:0][XF_W-1:0] wr_data_r;
 
   // Step through beams, passes and groups
-  // Every pass visits its groups in address order. The first groups of a pass then read words that
-  // the previous pass wrote at least four cycles earlier, so passes follow each other without a
-  // stall.
+  // Every pass visits its groups in address order. A pass then reads each word at least 2^(m-4)
+  // cycles after the previous pass read it (8 at m = 7), later than its write XF_LAT cycles after
+  // that read, so passes follow each other without a stall.
   assign issue = (state_r == XF_ISSUE);
   assign group_end = (group_r == group_last_r);
   assign pass_end = (pass_r == pass_last_r);
@@ -337,14 +351,49 @@ module blr_fmt_xform
     end
   end
 
-  // Add
+  // Add the low halves
   // The lower word of each pair takes a + b and the upper word a - b, formed as partner minus own
-  // with one adder per lane.
+  // with one adder per lane. One 40-bit carry chain misses 450 MHz, so the low half is added first
+  // and its carry registered into the high half.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      op_sum[lane] = {op_partner_r[lane][XF_W-1], op_partner_r[lane]}
-          + ({op_own_r[lane][XF_W-1], op_own_r[lane]} ^ {SUM_W{op_upper_r[lane]}})
-          + SUM_W'(op_upper_r[lane]);
+      op_addend[lane] = op_own_r[lane] ^ {XF_W{op_upper_r[lane]}};
+      op_low_sum[lane] = (LOW_W + 1)'(op_partner_r[lane][LOW_W-1:0])
+          + (LOW_W + 1)'(op_addend[lane][LOW_W-1:0]) + (LOW_W + 1)'(op_upper_r[lane]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      low_valid_r <= 1'b0;
+      low_last_r  <= 1'b0;
+      low_store_r <= '0;
+    end else begin
+      low_valid_r <= op_valid_r;
+      low_last_r  <= op_last_r;
+      low_store_r <= op_store_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (op_valid_r) begin
+      low_lo_addr_r <= op_lo_addr_r;
+      low_hi_addr_r <= op_hi_addr_r;
+      for (int lane = 0; lane < LANES; lane++) begin
+        low_sum_r[lane] <= op_low_sum[lane][LOW_W-1:0];
+        low_carry_r[lane] <= op_low_sum[lane][LOW_W];
+        low_partner_r[lane] <= op_partner_r[lane][XF_W-1:LOW_W];
+        low_addend_r[lane] <= op_addend[lane][XF_W-1:LOW_W];
+      end
+    end
+  end
+
+  // Add the high halves with the low carry, one sign bit wider for the overflow check
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      high_sum[lane] = {low_partner_r[lane][HIGH_W-1], low_partner_r[lane]}
+          + {low_addend_r[lane][HIGH_W-1], low_addend_r[lane]}
+          + (HIGH_W + 1)'(low_carry_r[lane]);
     end
   end
 
@@ -355,18 +404,18 @@ module blr_fmt_xform
       wr_last_r <= 1'b0;
       wr_en_r <= '0;
     end else begin
-      wr_valid_r <= op_valid_r;
-      wr_last_r <= op_last_r;
-      wr_en_r <= op_store_r;
+      wr_valid_r <= low_valid_r;
+      wr_last_r <= low_last_r;
+      wr_en_r <= low_store_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (op_valid_r) begin
-      wr_lo_addr_r <= op_lo_addr_r;
-      wr_hi_addr_r <= op_hi_addr_r;
+    if (low_valid_r) begin
+      wr_lo_addr_r <= low_lo_addr_r;
+      wr_hi_addr_r <= low_hi_addr_r;
       for (int lane = 0; lane < LANES; lane++) begin
-        wr_data_r[lane] <= op_sum[lane][XF_W-1:0];
+        wr_data_r[lane] <= {high_sum[lane][HIGH_W-1:0], low_sum_r[lane]};
       end
     end
   end
@@ -380,7 +429,8 @@ module blr_fmt_xform
   assign o_xf_wr_en = wr_en_r;
   assign o_xf_wr_data = wr_data_r;
   assign o_beam_done = wr_last_r;
-  assign o_busy = (state_r != XF_IDLE) || rd_valid_r || (|pipe_valid_r) || op_valid_r || wr_valid_r;
+  assign o_busy = (state_r != XF_IDLE) || rd_valid_r || (|pipe_valid_r) || op_valid_r || low_valid_r
+      || wr_valid_r;
   assign o_xf_active = o_busy;
 
 `ifndef SYNTHESIS
@@ -421,7 +471,7 @@ module blr_fmt_xform
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_assert
     a_no_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (op_valid_r && op_store_r[lane]) |-> (op_sum[lane][XF_W] == op_sum[lane][XF_W-1]))
+        (low_valid_r && low_store_r[lane]) |-> (high_sum[lane][HIGH_W] == high_sum[lane][HIGH_W-1]))
     else $error("butterfly overflow in lane %0d", lane);
 
     a_read_write_word :

@@ -76,7 +76,7 @@ The tests ran on the simulator with the design's assertions enabled.
 | Window of all 4,095 lags at m = 12 | margin at least 3,772 cycles (5.8 %), no overrun | `make test` (`perf-full_window`) |
 | Smallest accepted frame with the widest window, m = 7 to 11 | no overrun, margin 41.5 % (m = 7) down to 11.3 % (m = 10) | `make test` (`perf-min_frame_m7` to `_m11`) |
 | Write channel with every response 256 cycles late | one beat per cycle through each profile stream, 0.83 beats per cycle over a whole entry | `make test` (`perf-bus_utilization`) |
-| Transform of one beam | ``m x 2^m / 8 + 4`` cycles (116 at m = 7, 6,148 at m = 12) | `make test` (`fmt-degrees`) |
+| Transform of one beam | ``m x 2^m / 8 + 5`` cycles (117 at m = 7, 6,149 at m = 12) | `make test` (`fmt-degrees`) |
 | Profiles | bit-exact to the model, within 0.5 output LSB of float64 | every record of `make test` |
 | Echo position | within 1/64 bin of the float64 parabola, 1-LSB echo listed beside a 2,000-LSB echo | `make test` (`corner-echo_cases`) |
 | Synthesis, ASAP7 slow corner, 450 MHz, full size | 138,241 cells, 160,452 um2 (140,896 um2 of it in macros), 512 register-file macros, no latch | `make synth` |
