@@ -50,7 +50,7 @@ elab-%:
 # simulator error.
 RUNS := $(BUILD)/runs
 
-FMT_TESTS := degrees delta_background windows backpressure back_to_back drop diag \
+FMT_TESTS := degrees pass_spacing delta_background windows backpressure back_to_back drop diag \
   reset_recovery random_mix
 TOP_TESTS := single_echo background beam_delays random_profiles bus_stalls adc_gaps \
   registers go_stop ring_full irq_handler reset_midway references guard_on_change \

@@ -23,6 +23,8 @@ BANK_WORDS = 4096
 X_MAX = 4095 * 65536
 CLOCK_NS = 2
 STREAMS = 3
+LANES = 8
+LANE_ADDR_W = 9
 
 
 def primitive_polys(m, count):
@@ -138,6 +140,11 @@ class FmtBench:
         self.idle_seen = 0
         self.fire_count = 0
         self.in_reset = False
+        self.watch_words = False
+        self.word_reads = {}
+        self.word_writes = {}
+        self.last_write = {}
+        self.spacing = {}
 
     def fail(self, message):
         self.dut._log.error(message)
@@ -285,6 +292,45 @@ class FmtBench:
                 segment[2] = self.cycle
                 segment[3] += 1
             self.idle_seen = status >> 12 & 1
+            if self.watch_words and status >> 8 & 1 and status >> 13 & 1:
+                self.check_words(status >> 9 & 0b111)
+
+    def check_words(self, beam):
+        # A pass reads a word only after the previous pass wrote it, and word 0 is written
+        # once more than it is read because the first pass takes it as zero
+        dut = self.dut
+        rd_en = read_int(dut.xf_rd_en)
+        wr_en = read_int(dut.xf_wr_en)
+        rd_addr = read_int(dut.xf_rd_addr) if rd_en else 0
+        wr_addr = read_int(dut.xf_wr_addr) if wr_en else 0
+        mask = (1 << LANE_ADDR_W) - 1
+        for lane in range(LANES):
+            if rd_en >> lane & 1:
+                addr = rd_addr >> (lane * LANE_ADDR_W) & mask
+                key = (self.fire_count, beam, lane, addr)
+                reads = self.word_reads.get(key, 0)
+                writes = self.word_writes.get(key, 0)
+                extra = int(lane == 0 and addr == 0)
+                if writes != reads + extra:
+                    self.fail(f"cycle {self.cycle}: beam {beam} lane {lane} word {addr} read for pass "
+                              f"{reads + extra} after {writes} writes")
+                if key in self.last_write:
+                    gap = self.cycle - self.last_write[key]
+                    pass_index = reads + extra
+                    self.spacing[pass_index] = min(self.spacing.get(pass_index, gap), gap)
+                self.word_reads[key] = reads + 1
+        for lane in range(LANES):
+            if wr_en >> lane & 1:
+                addr = wr_addr >> (lane * LANE_ADDR_W) & mask
+                key = (self.fire_count, beam, lane, addr)
+                reads = self.word_reads.get(key, 0)
+                writes = self.word_writes.get(key, 0)
+                extra = int(lane == 0 and addr == 0)
+                if reads + extra != writes + 1:
+                    self.fail(f"cycle {self.cycle}: beam {beam} lane {lane} word {addr} written for "
+                              f"pass {writes} after {reads} reads")
+                self.word_writes[key] = writes + 1
+                self.last_write[key] = self.cycle
 
     def take_item(self, stream, item):
         if not self.expected[stream]:
@@ -529,6 +575,31 @@ async def test_degrees(dut, m):
         await bench.run_frames([frame])
     bench.finish(measure=True)
     dut._log.info(f"m {m}: {len(frames)} frames bit-exact")
+
+
+@cocotb.test()
+async def test_pass_spacing(dut):
+    """At m = 7 every pass reads a word only after the previous pass wrote it"""
+    rng = random.Random(81)
+    m = 7
+    n = (1 << m) - 1
+    frames = [make_frame(rng, make_cfg(m, poly, rng.randrange(n)), ["random", "echo", "full_echo"])
+              for poly in primitive_polys(m, 6)]
+    bench = FmtBench(dut, seed=81)
+    bench.watch_words = True
+    await bench.start(frame_budget(frames))
+    await bench.run_frames(frames)
+    writes = sum(bench.word_writes.values())
+    reads = sum(bench.word_reads.values())
+    want_words = len(frames) * NUM_BEAMS * m * (1 << m)
+    if reads != want_words - len(frames) * NUM_BEAMS or writes != want_words - len(frames) * NUM_BEAMS:
+        bench.fail(f"{reads} reads and {writes} writes, expected {want_words - len(frames) * NUM_BEAMS} each")
+    closest = min(bench.spacing.values()) if bench.spacing else 0
+    dut._log.info(f"m {m}: {reads} word reads checked, fewest cycles from a write to the next pass "
+                  f"reading it: {closest}, by pass {sorted(bench.spacing.items())}")
+    if len(bench.spacing) != m - 1 or closest < 1:
+        bench.fail(f"pass spacing {bench.spacing}, expected passes 1 to {m - 1} at least one cycle apart")
+    bench.finish()
 
 
 @cocotb.test()
