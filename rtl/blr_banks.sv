@@ -3,7 +3,10 @@
 module blr_banks
   import blr_pkg::*;
 #(
-    localparam int STREAMS = 3
+    parameter  int M_MAX      = M_LIMIT,
+    localparam int STREAMS    = 3,
+    localparam int RAM_ADDR_W = M_MAX - LANE_W,
+    localparam int RAM_DEPTH  = 1 << RAM_ADDR_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -24,14 +27,14 @@ module blr_banks
     input logic [SET_W-1:0] i_chain_set,
 
     // Transform port, one lane each
-    input  logic                               i_xf_active,
-    input  logic [BEAM_W-1:0]                  i_xf_beam,
-    input  logic [ LANES-1:0]                  i_xf_rd_en,
-    input  logic [ LANES-1:0][LANE_ADDR_W-1:0] i_xf_rd_addr,
-    output logic [ LANES-1:0][       XF_W-1:0] o_xf_rd_data,
-    input  logic [ LANES-1:0]                  i_xf_wr_en,
-    input  logic [ LANES-1:0][LANE_ADDR_W-1:0] i_xf_wr_addr,
-    input  logic [ LANES-1:0][       XF_W-1:0] i_xf_wr_data,
+    input  logic                              i_xf_active,
+    input  logic [BEAM_W-1:0]                 i_xf_beam,
+    input  logic [ LANES-1:0]                 i_xf_rd_en,
+    input  logic [ LANES-1:0][RAM_ADDR_W-1:0] i_xf_rd_addr,
+    output logic [ LANES-1:0][      XF_W-1:0] o_xf_rd_data,
+    input  logic [ LANES-1:0]                 i_xf_wr_en,
+    input  logic [ LANES-1:0][RAM_ADDR_W-1:0] i_xf_wr_addr,
+    input  logic [ LANES-1:0][      XF_W-1:0] i_xf_wr_data,
 
     // Read-out stream ports
     input  logic [STREAMS-1:0]              i_st_rd_en,
@@ -42,10 +45,10 @@ module blr_banks
 
   // RAM ports of every lane
   logic [NUM_SETS-1:0][NUM_BEAMS-1:0][LANES-1:0] ram_rd_en;
-  logic [NUM_SETS-1:0][NUM_BEAMS-1:0][LANES-1:0][LANE_ADDR_W-1:0] ram_rd_addr;
+  logic [NUM_SETS-1:0][NUM_BEAMS-1:0][LANES-1:0][RAM_ADDR_W-1:0] ram_rd_addr;
   logic [NUM_SETS-1:0][NUM_BEAMS-1:0][LANES-1:0][XF_W-1:0] ram_rd_data;
   logic [NUM_SETS-1:0][NUM_BEAMS-1:0][LANES-1:0] ram_wr_en;
-  logic [NUM_SETS-1:0][NUM_BEAMS-1:0][LANES-1:0][LANE_ADDR_W-1:0] ram_wr_addr;
+  logic [NUM_SETS-1:0][NUM_BEAMS-1:0][LANES-1:0][RAM_ADDR_W-1:0] ram_wr_addr;
   logic [NUM_SETS-1:0][NUM_BEAMS-1:0][LANES-1:0][XF_W-1:0] ram_wr_data;
 
   // Port selection
@@ -56,6 +59,7 @@ module blr_banks
   logic [LANE_W-1:0] acc_rd_lane;
   logic [LANE_W-1:0] acc_wr_lane;
   logic [STREAMS-1:0][LANE_W-1:0] st_lane;
+  logic acc_wr_in_bank;
 
   // Read-back state
   logic acc_rd_pending_r;
@@ -71,6 +75,20 @@ module blr_banks
   logic [NUM_BEAMS-1:0][XF_W-1:0] acc_rd_data_r;
   logic [LANES-1:0][XF_W-1:0] xf_rd_data_r;
   logic [STREAMS-1:0][XF_W-1:0] st_rd_data_r;
+
+  // Keep the low M_MAX bits of a word address as the lane and lane RAM address
+  function automatic logic [RAM_ADDR_W-1:0] ram_addr(input logic [STATE_W-1:0] addr);
+    ram_addr = RAM_ADDR_W'(lane_addr(addr));
+  endfunction
+
+  // Drop accumulator writes past the bank
+  // Only the raw capture of a diagnostic frame writes past 2^M_MAX words, and the transform unit
+  // reads back no more than the bank holds.
+  if (M_MAX < STATE_W) begin : g_reduced
+    assign acc_wr_in_bank = (i_acc_wr_addr[STATE_W-1:M_MAX] == '0);
+  end else begin : g_full
+    assign acc_wr_in_bank = 1'b1;
+  end
 
   // Decode owners and lanes
   always_comb begin
@@ -98,9 +116,10 @@ module blr_banks
       for (int beam = 0; beam < NUM_BEAMS; beam++) begin
         for (int lane = 0; lane < LANES; lane++) begin
           if (acc_owns[set]) begin
-            ram_rd_en[set][beam][lane]   = i_acc_rd_en && (acc_rd_lane == LANE_W'(lane));
-            ram_rd_addr[set][beam][lane] = lane_addr(i_acc_rd_addr);
-            ram_wr_en[set][beam][lane]   = i_acc_wr_en && (acc_wr_lane == LANE_W'(lane));
+            ram_rd_en[set][beam][lane] = i_acc_rd_en && (acc_rd_lane == LANE_W'(lane));
+            ram_rd_addr[set][beam][lane] = ram_addr(i_acc_rd_addr);
+            ram_wr_en[set][beam][lane]   = i_acc_wr_en && acc_wr_in_bank
+                && (acc_wr_lane == LANE_W'(lane));
           end else if (xf_sel[set][beam]) begin
             ram_rd_en[set][beam][lane]   = i_xf_rd_en[lane];
             ram_rd_addr[set][beam][lane] = i_xf_rd_addr[lane];
@@ -114,7 +133,7 @@ module blr_banks
                 ram_rd_en[set][beam][lane] = 1'b1;
               end
               if (st_sel[set][beam][stream]) begin
-                ram_rd_addr[set][beam][lane] |= lane_addr(i_st_rd_addr[stream]);
+                ram_rd_addr[set][beam][lane] |= ram_addr(i_st_rd_addr[stream]);
               end
             end
             ram_wr_en[set][beam][lane] = 1'b0;
@@ -136,7 +155,7 @@ module blr_banks
             ram_wr_addr[set][beam][lane] = i_xf_wr_addr[lane];
             ram_wr_data[set][beam][lane] = i_xf_wr_data[lane];
           end else begin
-            ram_wr_addr[set][beam][lane] = lane_addr(i_acc_wr_addr);
+            ram_wr_addr[set][beam][lane] = ram_addr(i_acc_wr_addr);
             ram_wr_data[set][beam][lane] = i_acc_wr_data[beam];
           end
         end
@@ -150,7 +169,7 @@ module blr_banks
       for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
         blr_ram_1r1w #(
             .WIDTH(XF_W),
-            .DEPTH(LANE_DEPTH)
+            .DEPTH(RAM_DEPTH)
         ) u_ram (
             .i_clk    (i_clk),
             .i_rd_en  (ram_rd_en[set][beam][lane]),
@@ -233,6 +252,19 @@ module blr_banks
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       chain_access |-> i_set_chain[i_chain_set])
   else $error("chain accessed set %0d that the accumulator owns", i_chain_set);
+
+  // Word addresses fit the bank wherever their upper bits are dropped
+  a_acc_rd_in_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_acc_rd_en |-> ((32'(i_acc_rd_addr) >> M_MAX) == 0))
+  else $error("accumulator read of word %0d past the bank of %0d words", i_acc_rd_addr, 2 ** M_MAX);
+
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_st_range
+    a_stream_in_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_st_rd_en[stream] |-> ((32'(i_st_rd_addr[stream]) >> M_MAX) == 0))
+    else $error("stream %0d read of word %0d past the bank", stream, i_st_rd_addr[stream]);
+  end
 
   // The transform lanes map one to one onto RAM lanes, so they cannot collide
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_st_assert

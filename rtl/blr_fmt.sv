@@ -3,7 +3,9 @@
 module blr_fmt
   import blr_pkg::*;
 #(
-    localparam int STREAMS = 3
+    parameter  int M_MAX      = M_LIMIT,
+    localparam int STREAMS    = 3,
+    localparam int RAM_ADDR_W = M_MAX - LANE_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -23,14 +25,14 @@ module blr_fmt
     output logic [SET_W-1:0] o_chain_set,
 
     // Transform port of the banks
-    output logic                               o_xf_active,
-    output logic [BEAM_W-1:0]                  o_xf_beam,
-    output logic [ LANES-1:0]                  o_xf_rd_en,
-    output logic [ LANES-1:0][LANE_ADDR_W-1:0] o_xf_rd_addr,
-    input  logic [ LANES-1:0][       XF_W-1:0] i_xf_rd_data,
-    output logic [ LANES-1:0]                  o_xf_wr_en,
-    output logic [ LANES-1:0][LANE_ADDR_W-1:0] o_xf_wr_addr,
-    output logic [ LANES-1:0][       XF_W-1:0] o_xf_wr_data,
+    output logic                              o_xf_active,
+    output logic [BEAM_W-1:0]                 o_xf_beam,
+    output logic [ LANES-1:0]                 o_xf_rd_en,
+    output logic [ LANES-1:0][RAM_ADDR_W-1:0] o_xf_rd_addr,
+    input  logic [ LANES-1:0][      XF_W-1:0] i_xf_rd_data,
+    output logic [ LANES-1:0]                 o_xf_wr_en,
+    output logic [ LANES-1:0][RAM_ADDR_W-1:0] o_xf_wr_addr,
+    output logic [ LANES-1:0][      XF_W-1:0] o_xf_wr_data,
 
     // Read-out stream ports of the banks
     output logic [STREAMS-1:0]              o_st_rd_en,
@@ -53,6 +55,9 @@ module blr_fmt
   localparam logic [COUNT_W-1:0] ALL_BEAMS = COUNT_W'(NUM_BEAMS);
   localparam logic [BEAM_W-1:0] LAST_BEAM = BEAM_W'(NUM_BEAMS - 1);
   localparam int CHIP_SAMPLES_W = PERIODS_W + CHIP_DIV_W;
+
+  // A diagnostic frame reads back at most the samples that one bank holds
+  localparam int CAPTURE = (DIAG_SAMPLES < (1 << M_MAX)) ? DIAG_SAMPLES : (1 << M_MAX);
 
   // Frame state
   logic held_r;
@@ -168,16 +173,16 @@ module blr_fmt
         chip_samples_r <= chip_samples(i_frame.fc.cfg.periods, i_frame.fc.cfg.chip_div);
       end
       if (prime_r) begin
-        lag_last_r <= code_period(m_r) - 1'b1;
-        diag_last_r <= diag_saturate ? LAG_W'(DIAG_SAMPLES - 1) : diag_samples_less_one;
+        lag_last_r  <= code_period(m_r) - 1'b1;
+        diag_last_r <= diag_saturate ? LAG_W'(CAPTURE - 1) : diag_samples_less_one;
       end
     end
   end
 
   // Clamp PERIODS x N x D - 1 to the capture length without a wide add. With
-  // N = 2^m - 1 the frame holds 4,096 samples or more exactly when PERIODS x D
-  // exceeds 2^(12 - m), and below that the low 12 bits of the frame length are exact.
-  assign diag_saturate = chip_samples_r > CHIP_SAMPLES_W'(DIAG_SAMPLES >> m_r);
+  // N = 2^m - 1 and CAPTURE = 2^c the frame holds CAPTURE samples or more exactly when
+  // PERIODS x D exceeds 2^(c - m), and below that the low 12 bits of the frame length are exact.
+  assign diag_saturate = chip_samples_r > CHIP_SAMPLES_W'(CAPTURE >> m_r);
   assign diag_samples_less_one = (chip_samples_r[LAG_W-1:0] << m_r) + ~chip_samples_r[LAG_W-1:0];
 
   assign o_ready = !held_r;
@@ -188,7 +193,9 @@ module blr_fmt
   // Transform beams 0 to 7 back to back
   assign xf_start = prime_r && !diag_r;
 
-  blr_fmt_xform u_xform (
+  blr_fmt_xform #(
+      .M_MAX(M_MAX)
+  ) u_xform (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_start     (xf_start),

@@ -2,7 +2,10 @@
 
 module blr_fmt_xform
   import blr_pkg::*;
-(
+#(
+    parameter  int M_MAX      = M_LIMIT,
+    localparam int RAM_ADDR_W = M_MAX - LANE_W
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -13,17 +16,17 @@ module blr_fmt_xform
     output logic           o_beam_done,
 
     // Transform port of the banks
-    output logic                               o_xf_active,
-    output logic [BEAM_W-1:0]                  o_xf_beam,
-    output logic [ LANES-1:0]                  o_xf_rd_en,
-    output logic [ LANES-1:0][LANE_ADDR_W-1:0] o_xf_rd_addr,
-    input  logic [ LANES-1:0][       XF_W-1:0] i_xf_rd_data,
-    output logic [ LANES-1:0]                  o_xf_wr_en,
-    output logic [ LANES-1:0][LANE_ADDR_W-1:0] o_xf_wr_addr,
-    output logic [ LANES-1:0][       XF_W-1:0] o_xf_wr_data
+    output logic                              o_xf_active,
+    output logic [BEAM_W-1:0]                 o_xf_beam,
+    output logic [ LANES-1:0]                 o_xf_rd_en,
+    output logic [ LANES-1:0][RAM_ADDR_W-1:0] o_xf_rd_addr,
+    input  logic [ LANES-1:0][      XF_W-1:0] i_xf_rd_data,
+    output logic [ LANES-1:0]                 o_xf_wr_en,
+    output logic [ LANES-1:0][RAM_ADDR_W-1:0] o_xf_wr_addr,
+    output logic [ LANES-1:0][      XF_W-1:0] o_xf_wr_data
 );
 
-  localparam int GROUP_W = STATE_W - LANE_W;
+  localparam int GROUP_W = M_MAX - LANE_W;
   localparam int PASS_W = M_W;
   localparam int HALF_LANES = LANES / 2;
   localparam int GROUP_SHIFT = 2;
@@ -76,8 +79,8 @@ module blr_fmt_xform
   // Read stage
   logic rd_valid_r;
   logic [BEAM_W-1:0] rd_beam_r;
-  logic [LANE_ADDR_W-1:0] rd_lo_addr_r;
-  logic [LANE_ADDR_W-1:0] rd_hi_addr_r;
+  logic [RAM_ADDR_W-1:0] rd_lo_addr_r;
+  logic [RAM_ADDR_W-1:0] rd_hi_addr_r;
   bfly_mode_e rd_mode_r;
   logic rd_parity_r;
   logic rd_zero_r;
@@ -88,8 +91,8 @@ module blr_fmt_xform
 
   // Bank latency stages, index BANK_RD_LAT-1 meets the read data
   logic [BANK_RD_LAT-1:0] pipe_valid_r;
-  logic [BANK_RD_LAT-1:0][LANE_ADDR_W-1:0] pipe_lo_addr_r;
-  logic [BANK_RD_LAT-1:0][LANE_ADDR_W-1:0] pipe_hi_addr_r;
+  logic [BANK_RD_LAT-1:0][RAM_ADDR_W-1:0] pipe_lo_addr_r;
+  logic [BANK_RD_LAT-1:0][RAM_ADDR_W-1:0] pipe_hi_addr_r;
   bfly_mode_e [BANK_RD_LAT-1:0] pipe_mode_r;
   logic [BANK_RD_LAT-1:0] pipe_parity_r;
   logic [BANK_RD_LAT-1:0] pipe_zero_r;
@@ -111,8 +114,8 @@ module blr_fmt_xform
   logic op_valid_r;
   logic op_last_r;
   logic [LANES-1:0] op_store_r;
-  logic [LANE_ADDR_W-1:0] op_lo_addr_r;
-  logic [LANE_ADDR_W-1:0] op_hi_addr_r;
+  logic [RAM_ADDR_W-1:0] op_lo_addr_r;
+  logic [RAM_ADDR_W-1:0] op_hi_addr_r;
   logic [LANES-1:0][XF_W-1:0] op_own_r;
   logic [LANES-1:0][XF_W-1:0] op_partner_r;
   logic [LANES-1:0] op_upper_r;
@@ -123,8 +126,8 @@ module blr_fmt_xform
   logic low_valid_r;
   logic low_last_r;
   logic [LANES-1:0] low_store_r;
-  logic [LANE_ADDR_W-1:0] low_lo_addr_r;
-  logic [LANE_ADDR_W-1:0] low_hi_addr_r;
+  logic [RAM_ADDR_W-1:0] low_lo_addr_r;
+  logic [RAM_ADDR_W-1:0] low_hi_addr_r;
   logic [LANES-1:0][LOW_W-1:0] low_sum_r;
   logic [LANES-1:0] low_carry_r;
   logic [LANES-1:0][HIGH_W-1:0] low_partner_r;
@@ -135,8 +138,8 @@ module blr_fmt_xform
   logic wr_valid_r;
   logic wr_last_r;
   logic [LANES-1:0] wr_en_r;
-  logic [LANE_ADDR_W-1:0] wr_lo_addr_r;
-  logic [LANE_ADDR_W-1:0] wr_hi_addr_r;
+  logic [RAM_ADDR_W-1:0] wr_lo_addr_r;
+  logic [RAM_ADDR_W-1:0] wr_hi_addr_r;
   logic [LANES-1:0][XF_W-1:0] wr_data_r;
 
   // Step through beams, passes and groups
@@ -247,8 +250,8 @@ module blr_fmt_xform
 
   always_ff @(posedge i_clk) begin
     if (issue) begin
-      rd_lo_addr_r <= lane_addr(lo_word);
-      rd_hi_addr_r <= lane_addr(hi_word);
+      rd_lo_addr_r <= RAM_ADDR_W'(lane_addr(lo_word));
+      rd_hi_addr_r <= RAM_ADDR_W'(lane_addr(hi_word));
       rd_mode_r <= issue_mode;
       rd_parity_r <= base_parity;
       rd_zero_r <= (pass_r == '0) && (group_r == '0);
@@ -450,7 +453,7 @@ module blr_fmt_xform
       end
       lane = lane_of(addr);
       group_lanes[lane] = 1'b1;
-      if (o_xf_rd_addr[lane] != lane_addr(addr)) begin
+      if (o_xf_rd_addr[lane] != RAM_ADDR_W'(lane_addr(addr))) begin
         group_addr_ok = 1'b0;
       end
       if ((addr & ~state_mask(i_m)) != '0) begin
@@ -467,6 +470,10 @@ module blr_fmt_xform
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy)
   else $error("transform started while busy");
+
+  a_degree_in_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (32'(i_m) <= M_MAX))
+  else $error("transform of degree %0d on banks of 2^%0d words", i_m, M_MAX);
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_assert
     a_no_overflow :

@@ -34,12 +34,13 @@ package blr_pkg;
   localparam int CNT_W = 32;
 
   // Bank organisation
+  // A lane address has LANE_ADDR_W bits at M_MAX = 12. Smaller builds keep the low M_MAX - LANE_W
+  // bits, and their lanes hold 2^M_MAX / LANES words.
   localparam int NUM_SETS = 2;
   localparam int SET_W = 1;
   localparam int LANES = 8;
   localparam int LANE_W = 3;
-  localparam int LANE_DEPTH = 512;
-  localparam int LANE_ADDR_W = 9;
+  localparam int LANE_ADDR_W = STATE_W - LANE_W;
   localparam int BANK_RD_LAT = 2;
 
   // Timing of the reference side and the sample pipeline

@@ -61,6 +61,7 @@ module blr_top
 );
 
   localparam int STREAMS = 3;
+  localparam int RAM_ADDR_W = M_MAX - LANE_W;
 
   // Sequencer and register unit
   logic run;
@@ -108,10 +109,10 @@ module blr_top
   logic xf_active;
   logic [BEAM_W-1:0] xf_beam;
   logic [LANES-1:0] xf_rd_en;
-  logic [LANES-1:0][LANE_ADDR_W-1:0] xf_rd_addr;
+  logic [LANES-1:0][RAM_ADDR_W-1:0] xf_rd_addr;
   logic [LANES-1:0][XF_W-1:0] xf_rd_data;
   logic [LANES-1:0] xf_wr_en;
-  logic [LANES-1:0][LANE_ADDR_W-1:0] xf_wr_addr;
+  logic [LANES-1:0][RAM_ADDR_W-1:0] xf_wr_addr;
   logic [LANES-1:0][XF_W-1:0] xf_wr_data;
   logic [STREAMS-1:0] st_rd_en;
   logic [STREAMS-1:0][BEAM_W-1:0] st_beam;
@@ -199,7 +200,9 @@ module blr_top
       .o_idle       (accum_idle)
   );
 
-  blr_banks u_banks (
+  blr_banks #(
+      .M_MAX(M_MAX)
+  ) u_banks (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_set_chain  (set_chain),
@@ -225,7 +228,9 @@ module blr_top
       .o_st_rd_data (st_rd_data)
   );
 
-  blr_fmt u_fmt (
+  blr_fmt #(
+      .M_MAX(M_MAX)
+  ) u_fmt (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_frame_fire (frame_fire),
