@@ -20,11 +20,57 @@ module blr_ram_1r1w #(
   localparam bit USE_MACRO = 1'b0;
 `endif
 
+  // Register-file macros of the platform, smallest first
+  localparam int MACRO_32X46 = 0;
+  localparam int MACRO_64X64 = 1;
+  localparam int MACRO_128X64 = 2;
+  localparam int MACRO_KINDS = 3;
+
+  function automatic int macro_depth(input int kind);
+    case (kind)
+      MACRO_32X46: return 32;
+      MACRO_64X64: return 64;
+      default: return 128;
+    endcase
+  endfunction
+
+  function automatic int macro_width(input int kind);
+    return (kind == MACRO_32X46) ? 46 : 64;
+  endfunction
+
+  // Area of the macros that hold the array, in 0.001 um2 from the platform's Liberty files
+  function automatic int macro_cost(input int kind);
+    int area;
+    int rows;
+    int columns;
+    case (kind)
+      MACRO_32X46: area = 82_413;
+      MACRO_64X64: area = 229_324;
+      default: area = 275_188;
+    endcase
+    rows = (DEPTH + macro_depth(kind) - 1) / macro_depth(kind);
+    columns = (WIDTH + macro_width(kind) - 1) / macro_width(kind);
+    return rows * columns * area;
+  endfunction
+
+  // Pick the macro of least total area, the larger one on a tie
+  function automatic int macro_choice();
+    int choice;
+    choice = MACRO_32X46;
+    for (int kind = 1; kind < MACRO_KINDS; kind++) begin
+      if (macro_cost(kind) <= macro_cost(choice)) begin
+        choice = kind;
+      end
+    end
+    return choice;
+  endfunction
+
   if (USE_MACRO) begin : g_macro
-    // Register-file macro geometry
-    localparam int MACRO_WIDTH = 64;
-    localparam int MACRO_DEPTH = 128;
-    localparam int MACRO_ADDR_W = 7;
+    // Macro geometry
+    localparam int MACRO_KIND = macro_choice();
+    localparam int MACRO_WIDTH = macro_width(MACRO_KIND);
+    localparam int MACRO_DEPTH = macro_depth(MACRO_KIND);
+    localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
@@ -55,18 +101,50 @@ module blr_ram_1r1w #(
     assign wr_mask = PAD_W'({WIDTH{1'b1}});
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
+      logic row_rd_en;
+      logic row_wr_en;
+
+      assign row_rd_en = i_rd_en && (rd_row == ROW_W'(row));
+      assign row_wr_en = i_wr_en && (wr_row == ROW_W'(row));
+
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-        fakeregfile_128x64 u_macro (
-            .rclk     (i_clk),
-            .ren_in   (i_rd_en && (rd_row == ROW_W'(row))),
-            .raddr_in (rd_macro_addr),
-            .rdata_out(row_data[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wclk     (i_clk),
-            .wen_in   (i_wr_en && (wr_row == ROW_W'(row))),
-            .waddr_in (wr_macro_addr),
-            .wdata_in (wr_data_pad[column*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wmask_in (wr_mask[column*MACRO_WIDTH+:MACRO_WIDTH])
-        );
+        if (MACRO_KIND == MACRO_128X64) begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .rclk     (i_clk),
+              .ren_in   (row_rd_en),
+              .raddr_in (rd_macro_addr),
+              .rdata_out(row_data[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wclk     (i_clk),
+              .wen_in   (row_wr_en),
+              .waddr_in (wr_macro_addr),
+              .wdata_in (wr_data_pad[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in (wr_mask[column*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (MACRO_KIND == MACRO_64X64) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .rclk     (i_clk),
+              .ren_in   (row_rd_en),
+              .raddr_in (rd_macro_addr),
+              .rdata_out(row_data[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wclk     (i_clk),
+              .wen_in   (row_wr_en),
+              .waddr_in (wr_macro_addr),
+              .wdata_in (wr_data_pad[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in (wr_mask[column*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_32x46
+          fakeregfile_32x46 u_macro (
+              .rclk     (i_clk),
+              .ren_in   (row_rd_en),
+              .raddr_in (rd_macro_addr),
+              .rdata_out(row_data[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wclk     (i_clk),
+              .wen_in   (row_wr_en),
+              .waddr_in (wr_macro_addr),
+              .wdata_in (wr_data_pad[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in (wr_mask[column*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
       end
     end
 
