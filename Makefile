@@ -6,11 +6,14 @@ RTL_F := $(ROOT)/rtl/blr.f
 
 include tools/tools.mk
 
-# Shipped builds: name and top-level parameters
-BUILDS := full noecho norcorr
+# Shipped builds: name and top-level parameters. The reduced build m10 is the
+# one that layout runs, and its tests run on the register-file macro models.
+BUILDS := full noecho norcorr m10
 PARAMS_full :=
 PARAMS_noecho := -GBLR_ECHO=0
 PARAMS_norcorr := -GBLR_RCORR=0
+PARAMS_m10 := -GM_MAX=10
+MACRO_MODELS := -DBLR_ASAP7_MACROS -F $(ROOT)/rtl/asap7/models.f
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -56,6 +59,7 @@ TOP_TESTS := single_echo background beam_delays random_profiles bus_stalls adc_g
   registers go_stop ring_full irq_handler reset_midway references guard_on_change \
   diag_capture restart_guard bus_error go_toggle long_m12_frame
 OPTION_TESTS := single_echo random_profiles registers references
+M10_TESTS := single_echo random_profiles registers
 PERF_TESTS := target_rate full_window min_frame_m7 min_frame_m8 min_frame_m9 min_frame_m10 \
   min_frame_m11 bus_utilization configure_and_go near_ties
 CORNER_TESTS := echo_cases threshold_tie noise_threshold mid_frame_change change_to_shorter_code \
@@ -71,7 +75,9 @@ RUN_NAMES := $(LONG_RUNS) $(filter-out $(LONG_RUNS), \
   $(addprefix perf-,$(PERF_TESTS)) \
   $(addprefix corner-,$(CORNER_TESTS)) \
   $(addprefix noecho-,$(OPTION_TESTS)) \
-  $(addprefix norcorr-,$(OPTION_TESTS)))
+  $(addprefix norcorr-,$(OPTION_TESTS)) \
+  $(addprefix m10-,$(M10_TESTS)) m10perf-min_frame_m10 fmtmacro-back_to_back \
+  fmtm10-diag fmtm10-delta_background)
 
 test: test-model
 	@rm -rf $(RUNS)
@@ -102,6 +108,14 @@ $(RUNS)/unit-%/status:
 $(RUNS)/fmt-%/status:
 	$(call run_group,$(RUNS)/fmt-$*,blr_fmt_tb,test_fmt,$(DV)/unit/fmt/tb.f,$(PY_PATH):$(DV)/unit/fmt,test_fmt\.test_$*\b,)
 
+# The transform unit on the macro models of a full-size lane
+$(RUNS)/fmtmacro-%/status:
+	$(call run_group,$(RUNS)/fmtmacro-$*,blr_fmt_tb,test_fmt,$(DV)/unit/fmt/tb.f,$(PY_PATH):$(DV)/unit/fmt,test_fmt\.test_$*\b,$(MACRO_MODELS))
+
+# The transform unit on the banks of the reduced build
+$(RUNS)/fmtm10-%/status:
+	$(call run_group,$(RUNS)/fmtm10-$*,blr_fmt_tb,test_fmt,$(DV)/unit/fmt/tb.f,$(PY_PATH):$(DV)/unit/fmt,test_fmt\.test_$*\b,$(PARAMS_m10) $(MACRO_MODELS))
+
 $(RUNS)/full-%/status:
 	$(call run_group,$(RUNS)/full-$*,blr_tb_top,test_top,$(TOP_TB_F),$(PY_PATH),test_top\.test_$*$$,$(PARAMS_full))
 
@@ -110,6 +124,12 @@ $(RUNS)/noecho-%/status:
 
 $(RUNS)/norcorr-%/status:
 	$(call run_group,$(RUNS)/norcorr-$*,blr_tb_top,test_top,$(TOP_TB_F),$(PY_PATH),test_top\.test_$*$$,$(PARAMS_norcorr))
+
+$(RUNS)/m10-%/status:
+	$(call run_group,$(RUNS)/m10-$*,blr_tb_top,test_top,$(TOP_TB_F),$(PY_PATH),test_top\.test_$*$$,$(PARAMS_m10) $(MACRO_MODELS))
+
+$(RUNS)/m10perf-%/status:
+	$(call run_group,$(RUNS)/m10perf-$*,blr_tb_top,test_perf,$(TOP_TB_F),$(PY_PATH),test_perf\.test_$*$$,$(PARAMS_m10) $(MACRO_MODELS))
 
 $(RUNS)/perf-%/status:
 	$(call run_group,$(RUNS)/perf-$*,blr_tb_top,test_perf,$(TOP_TB_F),$(PY_PATH),test_perf\.test_$*$$,$(PARAMS_full))
@@ -127,12 +147,18 @@ SYNTH_SDC := $(ROOT)/syn/blr_top.sdc
 SYNTH_UNITS := seq ingest accum banks fmt post dma csr
 SYNTH_MACROS_banks := --macro fakeregfile_128x64=512
 
-.PHONY: synth synth-units
+.PHONY: synth synth-m10 synth-units
 
 synth:
 	@echo "synth: blr_top, M_MAX = 12, echo and range correction on"
 	@$(call synth,blr_top,$(RTL_F),$(BUILD)/synth/blr_top,$(SYNTH_SDC),M_MAX=12 BLR_ECHO=1 BLR_RCORR=1)
 	@$(SYNTH_REPORT) --macro fakeregfile_128x64=512 $(BUILD)/synth/blr_top
+
+# The reduced build that layout runs
+synth-m10:
+	@echo "synth: blr_top, M_MAX = 10, echo and range correction on"
+	@$(call synth,blr_top,$(RTL_F),$(BUILD)/synth/blr_top_m10,$(SYNTH_SDC),M_MAX=10 BLR_ECHO=1 BLR_RCORR=1)
+	@$(SYNTH_REPORT) --macro fakeregfile_128x64=128 $(BUILD)/synth/blr_top_m10
 
 synth-units: $(addprefix synth-unit-,$(SYNTH_UNITS))
 

@@ -2,7 +2,8 @@
 
 module blr_tb_top #(
     parameter int BLR_ECHO  = 1,
-    parameter int BLR_RCORR = 1
+    parameter int BLR_RCORR = 1,
+    parameter int M_MAX     = 12
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -61,7 +62,8 @@ module blr_tb_top #(
 
   blr_top #(
       .BLR_ECHO (BLR_ECHO),
-      .BLR_RCORR(BLR_RCORR)
+      .BLR_RCORR(BLR_RCORR),
+      .M_MAX    (M_MAX)
   ) u_dut (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),

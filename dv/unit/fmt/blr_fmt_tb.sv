@@ -2,9 +2,15 @@
 
 module blr_fmt_tb
   import blr_pkg::*;
-(
+#(
+    parameter  int M_MAX      = M_LIMIT,
+    localparam int RAM_ADDR_W = M_MAX - LANE_W
+) (
     input logic clk,
     input logic rst_n,
+
+    // Largest degree of the build, for the test
+    output logic [M_W-1:0] m_max,
 
     // Set ownership and accumulator port of the banks
     input logic [NUM_SETS-1:0] set_chain,
@@ -65,10 +71,10 @@ module blr_fmt_tb
   logic [NUM_BEAMS-1:0][XF_W-1:0] acc_wr_lanes;
 
   logic [LANES-1:0] xf_rd_en;
-  logic [LANES-1:0][LANE_ADDR_W-1:0] xf_rd_addr;
+  logic [LANES-1:0][RAM_ADDR_W-1:0] xf_rd_addr;
   logic [LANES-1:0][XF_W-1:0] xf_rd_data;
   logic [LANES-1:0] xf_wr_en;
-  logic [LANES-1:0][LANE_ADDR_W-1:0] xf_wr_addr;
+  logic [LANES-1:0][RAM_ADDR_W-1:0] xf_wr_addr;
   logic [LANES-1:0][XF_W-1:0] xf_wr_data;
   logic [2:0] st_rd_en;
   logic [2:0][BEAM_W-1:0] st_beam;
@@ -118,7 +124,11 @@ module blr_fmt_tb
   assign acc_wr_lanes = acc_wr_data;
   assign acc_rd_data = acc_rd_lanes;
 
-  blr_banks u_banks (
+  assign m_max = M_W'(M_MAX);
+
+  blr_banks #(
+      .M_MAX(M_MAX)
+  ) u_banks (
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_set_chain(set_chain),
@@ -144,7 +154,9 @@ module blr_fmt_tb
       .o_st_rd_data(st_rd_data)
   );
 
-  blr_fmt u_fmt (
+  blr_fmt #(
+      .M_MAX(M_MAX)
+  ) u_fmt (
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_frame_fire(frame_fire),

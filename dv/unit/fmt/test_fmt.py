@@ -24,7 +24,7 @@ X_MAX = 4095 * 65536
 CLOCK_NS = 2
 STREAMS = 3
 LANES = 8
-LANE_ADDR_W = 9
+LANE_W = 3
 
 
 def primitive_polys(m, count):
@@ -145,6 +145,8 @@ class FmtBench:
         self.word_writes = {}
         self.last_write = {}
         self.spacing = {}
+        self.m_max = 12
+        self.capture = bm.DIAG_SAMPLES
 
     def fail(self, message):
         self.dut._log.error(message)
@@ -169,6 +171,12 @@ class FmtBench:
         dut.frame_drop.value = 0
         dut.lag_ready.value = 0
         self.drive_frame_fields(None)
+        await ReadOnly()
+        # A reduced build reads back only the diagnostic samples that one bank holds
+        self.m_max = read_int(dut.m_max)
+        self.capture = min(bm.DIAG_SAMPLES, 1 << self.m_max)
+        dut._log.info(f"banks of 2^{self.m_max} words, diagnostic capture of {self.capture} samples")
+        await RisingEdge(dut.clk)
         for _ in range(5):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -303,10 +311,11 @@ class FmtBench:
         wr_en = read_int(dut.xf_wr_en)
         rd_addr = read_int(dut.xf_rd_addr) if rd_en else 0
         wr_addr = read_int(dut.xf_wr_addr) if wr_en else 0
-        mask = (1 << LANE_ADDR_W) - 1
+        addr_w = self.m_max - LANE_W
+        mask = (1 << addr_w) - 1
         for lane in range(LANES):
             if rd_en >> lane & 1:
-                addr = rd_addr >> (lane * LANE_ADDR_W) & mask
+                addr = rd_addr >> (lane * addr_w) & mask
                 key = (self.fire_count, beam, lane, addr)
                 reads = self.word_reads.get(key, 0)
                 writes = self.word_writes.get(key, 0)
@@ -321,7 +330,7 @@ class FmtBench:
                 self.word_reads[key] = reads + 1
         for lane in range(LANES):
             if wr_en >> lane & 1:
-                addr = wr_addr >> (lane * LANE_ADDR_W) & mask
+                addr = wr_addr >> (lane * addr_w) & mask
                 key = (self.fire_count, beam, lane, addr)
                 reads = self.word_reads.get(key, 0)
                 writes = self.word_writes.get(key, 0)
@@ -375,8 +384,8 @@ class FmtBench:
             return
         if cfg.diag:
             for beam in range(NUM_BEAMS):
-                count = len(frame.raw[beam])
-                for index, value in enumerate(frame.raw[beam]):
+                count = min(len(frame.raw[beam]), self.capture)
+                for index, value in enumerate(frame.raw[beam][:count]):
                     item = (beam, index, value, int(index == 0), int(index == count - 1))
                     self.expected[2].append((item, frame))
             return
@@ -699,6 +708,9 @@ async def test_diag(dut):
         make_frame(rng, make_cfg(7, 0x83, 0, periods=25, diag=True), []),
         make_frame(rng, make_cfg(8, primitive_polys(8, 1)[0], 3, periods=20, diag=True), []),
         make_frame(rng, make_cfg(7, 0x89, 9), ["random"]),
+        # Frames of 1,016 and 1,143 samples, either side of a bank of 2^10 words
+        make_frame(rng, make_cfg(7, 0x83, 0, periods=8, diag=True), []),
+        make_frame(rng, make_cfg(7, 0x83, 0, periods=9, diag=True), []),
     ]
     bench = FmtBench(dut, seed=51)
     await bench.start(frame_budget(frames) + 3 * NUM_BEAMS * 4096)
