@@ -101,8 +101,9 @@ the frame's per-beam clip counts, valid with the ``frame_last`` item.
 Banks and lanes
 ---------------
 
-A beam bank holds ``2^12`` words of 40 bits in eight lanes. Word ``A`` is in
-lane ``{^A[11:2], A[1], A[0]}`` at lane address ``A[11:3]`` (``lane_of`` and
+A beam bank holds ``2^M_MAX`` words of 40 bits in eight lanes of ``2^M_MAX /
+8`` words, 512 at the default ``M_MAX`` of 12. Word ``A`` is in lane
+``{^A[11:2], A[1], A[0]}`` at lane address ``A[M_MAX-1:3]`` (``lane_of`` and
 ``lane_addr`` in the package). A transform pass over bit ``p`` reads groups of
 eight words that differ in bits ``{0, 1, p}`` for ``p >= 2`` and in bits ``{0,
 1, 2}`` for ``p < 2``, and every such group falls into eight different lanes.
@@ -119,6 +120,62 @@ active, otherwise by the stream port that names it. Read data appear
 register after the port switch). Assertions check that the accumulator never
 touches a chain-owned set, that two chain ports never select the same bank and
 that nothing reads and writes one word in the same cycle.
+
+``M_MAX`` sizes the lanes, the lane RAM addresses of ``M_MAX - 3`` bits and
+the transform port, whose group counter and lane addresses have the same
+width. The configuration check rejects an ``m`` above ``M_MAX``, so every
+word of a frame lies in the bank. These widths stay at 12 bits in every
+build:
+
+* the word addresses of the accumulator port, which are the accumulator's
+  LFSR states,
+* the word addresses of the stream ports, which the read-out generators step
+  with the package's ``readout_step``, shared with the check engine of the
+  register unit,
+* the state, lag, window and phase fields of the package types, which the
+  sequencer, ingest, post-processing, DMA and register units use.
+
+``blr_banks`` drops the upper address bits of these ports. Assertions check
+that they are zero on every accumulator read and stream read, and the
+transform unit checks ``m <= M_MAX`` at every start. Accumulator writes past
+the bank are not stored. Only the raw capture of a diagnostic frame makes
+them, and the output pass reads back at most ``2^M_MAX`` samples, so a
+diagnostic frame of a reduced build holds ``min(2^M_MAX, PERIODS x N x D)``
+samples instead of up to 4,096.
+
+With ``BLR_ASAP7_MACROS`` defined, the RAM wrapper maps every array of more
+than 4,096 bits to the 1R1W register-file macros of the platform (32 x 46, 64
+x 64 and 128 x 64), choosing the macro that gives the least total area, and
+keeps smaller arrays as flops. A bank lane uses 128 x 64 macros at every
+``M_MAX`` that needs them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``M_MAX``
+     - Lane
+     - Macros per lane
+     - Macros in all
+   * - 12
+     - 512 x 40
+     - 4
+     - 512
+   * - 11
+     - 256 x 40
+     - 2
+     - 256
+   * - 10
+     - 128 x 40
+     - 1
+     - 128
+   * - 7 to 9
+     - 16 to 64 x 40
+     - flops
+     - 0
+
+Layout runs the reduced build ``m10`` (``M_MAX`` = 10). Its tests run on the
+simulation models of the macros in ``rtl/asap7``, so they cover the macro
+mapping as well.
 
 Ownership and frame handoff
 ---------------------------

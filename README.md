@@ -55,6 +55,7 @@ make elab           # synthesis lint: no latch, loop, undriven or multiply drive
 make -j8 test       # reference model self-tests, unit and top-level tests, then a summary
 make mutants        # planted one-line faults against the tests
 make synth          # full-size synthesis for ASAP7 at the slow corner, 450 MHz
+make synth-m10      # synthesis of the reduced build that layout runs (M_MAX = 10)
 ```
 
 The tests use cocotb 2.1 with cocotbext-axi, galois and NumPy
@@ -79,8 +80,10 @@ The tests ran on the simulator with the design's assertions enabled.
 | Transform of one beam | ``m x 2^m / 8 + 5`` cycles (117 at m = 7, 6,149 at m = 12) | `make test` (`fmt-degrees`) |
 | Profiles | bit-exact to the model, within 0.5 output LSB of float64 | every record of `make test` |
 | Echo position | within 1/64 bin of the float64 parabola, 1-LSB echo listed beside a 2,000-LSB echo | `make test` (`corner-echo_cases`) |
-| Synthesis, ASAP7 slow corner, 450 MHz, full size | 138,241 cells, 160,452 um2 (140,896 um2 of it in macros), 512 register-file macros, no latch | `make synth` |
-| Worst setup slack | +40.7 ps by the synthesis estimate with clock tree and port buffers, -31.1 ps against the ideal clock before repair | `make synth` |
+| Synthesis, ASAP7 slow corner, 450 MHz, full size | 139,240 cells, 160,639 um2 (140,896 um2 of it in macros), 512 register-file macros, no latch | `make synth SYNTH_THREADS=2` |
+| Worst setup slack, full size | +38.8 ps by the synthesis estimate with clock tree and port buffers, -202.2 ps against the ideal clock before repair (register-unit counters) | `make synth SYNTH_THREADS=2` |
+| Synthesis of the layout build, `M_MAX` = 10 | 118,412 cells, 52,910 um2, 128 register-file macros, no latch | `make synth-m10 SYNTH_THREADS=2` |
+| Butterfly adder of the transform (`u_fmt.u_xform`, `op_upper_r` to `low_sum_r`) | +471.9 ps against the ideal clock before repair | `make synth-unit-fmt SYNTH_THREADS=2` |
 
 On 8 cores `.ci/run` (install, lint, elab, test and mutants) takes about 10.5 minutes.
 
@@ -91,13 +94,16 @@ Each item below is a known limit of this release.
 - A gap in ADC valid pauses the code but not the light in flight, so returns
   that arrive after a gap land one lag early (design review DR11). The block
   counts valid samples and has no valid-cadence monitor yet.
-- The butterfly adder of the transform (`u_fmt.u_xform`, `op_upper_r` to
-  `wr_data_r`) misses the ideal clock by 31.1 ps in `make synth` before
-  repair. It meets by the synthesis estimate (+40.7 ps). Two timing passes
-  have been made.
+- The event counters of the register unit (`u_csr`, from `aw_full_r` and
+  `w_full_r` to `overruns_r`, `drops_r`, `bus_errors_r` and `frames_r`) miss
+  the ideal clock by up to 202.2 ps in `make synth` before repair. They meet
+  by the synthesis estimate (+38.8 ps).
 - Layout (`make pnr`) and the equivalence check of netlists are not set up.
-  `syn/config.mk` holds the layout settings, but the bank lanes are 512 words
-  at every `M_MAX`, so a reduced-size layout still places 512 macros.
+  `syn/config.mk` holds the layout settings for the reduced build `m10`
+  (`M_MAX` = 10), whose banks take 128 register-file macros.
+- A build with `M_MAX` below 12 stores at most `2^M_MAX` samples of a
+  diagnostic frame, and `m10-registers` fails because the test expects the ID
+  and the accepted degrees of the full build.
 - Line and branch coverage and the formal proofs are not set up yet.
 - A diagnostic frame needs about `8 x min(4096, frame)` cycles to write, so
   shorter diagnostic frames are followed by overruns, as the specification
