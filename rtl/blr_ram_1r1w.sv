@@ -65,7 +65,27 @@ module blr_ram_1r1w #(
     return choice;
   endfunction
 
-  if (USE_MACRO) begin : g_macro
+  if (!USE_MACRO) begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] rd_data_r;
+
+    // Write port
+    always_ff @(posedge i_clk) begin
+      if (i_wr_en) begin
+        mem[i_wr_addr] <= i_wr_data;
+      end
+    end
+
+    // Read port
+    always_ff @(posedge i_clk) begin
+      if (i_rd_en) begin
+        rd_data_r <= mem[i_rd_addr];
+      end
+    end
+
+    assign o_rd_data = rd_data_r;
+
+  end else begin : g_macro
     // Macro geometry
     localparam int MACRO_KIND = macro_choice();
     localparam int MACRO_WIDTH = macro_width(MACRO_KIND);
@@ -157,26 +177,6 @@ module blr_ram_1r1w #(
 
     // Select the row after the macro outputs
     assign o_rd_data = row_data[rd_row_r][WIDTH-1:0];
-
-  end else begin : g_flops
-    logic [WIDTH-1:0] mem[DEPTH];
-    logic [WIDTH-1:0] rd_data_r;
-
-    // Write port
-    always_ff @(posedge i_clk) begin
-      if (i_wr_en) begin
-        mem[i_wr_addr] <= i_wr_data;
-      end
-    end
-
-    // Read port
-    always_ff @(posedge i_clk) begin
-      if (i_rd_en) begin
-        rd_data_r <= mem[i_rd_addr];
-      end
-    end
-
-    assign o_rd_data = rd_data_r;
   end
 
 `ifndef SYNTHESIS
