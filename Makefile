@@ -20,7 +20,7 @@ DV := $(ROOT)/dv
 CHECK_RESULTS := $(PYTHON) $(DV)/tests/run_check.py
 PY_PATH := $(DV):$(DV)/model:$(DV)/tests
 
-.PHONY: all lint elab test test-model test-unit test-top test-long clean
+.PHONY: all lint elab test test-model test-unit test-top test-long test-sweep-long clean
 
 all: lint elab test
 
@@ -61,6 +61,10 @@ PERF_TESTS := target_rate full_window min_frame_m7 min_frame_m8 min_frame_m9 min
 CORNER_TESTS := echo_cases threshold_tie noise_threshold mid_frame_change change_to_shorter_code \
   clipped_period overrun reject_while_running diag_to_normal reset_during_transform \
   same_cycle_events
+SWEEP_TESTS := codes_small codes_m11 codes_m12 every_lag_m7 negative_profiles exponent_range \
+  irq_target_rate
+# Sweeps too long for every run of the tests, selected by name
+SWEEP_LONG_TESTS := p1_shift irq_ring_wrap full_scale
 
 # The longest runs come first so that make -j starts them early
 LONG_RUNS := perf-target_rate perf-full_window perf-min_frame_m11 perf-near_ties \
@@ -70,6 +74,7 @@ RUN_NAMES := $(LONG_RUNS) $(filter-out $(LONG_RUNS), \
   $(addprefix full-,$(TOP_TESTS)) \
   $(addprefix perf-,$(PERF_TESTS)) \
   $(addprefix corner-,$(CORNER_TESTS)) \
+  $(addprefix sweep-,$(SWEEP_TESTS)) \
   $(addprefix noecho-,$(OPTION_TESTS)) \
   $(addprefix norcorr-,$(OPTION_TESTS)))
 
@@ -116,6 +121,14 @@ $(RUNS)/perf-%/status:
 
 $(RUNS)/corner-%/status:
 	$(call run_group,$(RUNS)/corner-$*,blr_tb_top,test_corner,$(TOP_TB_F),$(PY_PATH),test_corner\.test_$*$$,$(PARAMS_full))
+
+$(RUNS)/sweep-%/status:
+	$(call run_group,$(RUNS)/sweep-$*,blr_tb_top,test_sweep,$(TOP_TB_F),$(PY_PATH),test_sweep\.test_$*$$,$(PARAMS_full))
+
+test-sweep-long:
+	@rm -rf $(addprefix $(RUNS)/sweep-,$(SWEEP_LONG_TESTS))
+	@$(MAKE) --no-print-directory $(addprefix $(RUNS)/sweep-,$(addsuffix /status,$(SWEEP_LONG_TESTS)))
+	@$(CHECK_RESULTS) --known $(DV)/known_issues.txt $(addprefix $(RUNS)/sweep-,$(SWEEP_LONG_TESTS))
 
 TOP_TB_F := $(DV)/tb/tb.f
 
