@@ -602,17 +602,15 @@ async def check_periodic_entries(bench, cfg, waves):
     return got, x, beams
 
 
-@cocotb.test(timeout_time=100, timeout_unit="ms", skip=True)
-async def test_full_scale(dut):
-    """m = 7, PERIODS = 65,536 at D = 1 (8,323,072 cycles): every sample
-    4095 on one beam puts each chip sum at 4095 x 65,536, just below the
-    28-bit bound, and full-scale returns and dips at lags 0 and N - 1
-    drive the transform to its largest values, with the design's
-    assertions on; the record is bit-exact to the model."""
-    bench = await top.setup(dut, 8_500_000)
+async def full_scale_frame(dut, periods, cycles):
+    """One m = 7 frame of full-scale scenes: every sample 4095 on one beam
+    puts each chip sum at 4095 x PERIODS, and full-scale returns and dips
+    at lags 0 and N - 1 drive the transform to its largest values, with
+    the design's assertions on. The record must be bit-exact to the model."""
+    bench = await top.setup(dut, cycles)
     speed = Speed(bench)
     rng = random.Random(bench.seed + 261)
-    cfg = small_config(7, periods=model.PERIODS_MAX, bg_lo=32, bg_hi=63, phase=rng.randint(0, 126),
+    cfg = small_config(7, periods=periods, bg_lo=32, bg_hi=63, phase=rng.randint(0, 126),
                        delay=[rng.randint(0, 63) for _ in range(NUM_BEAMS)])
     assert model.check_config(cfg)[0], model.check_config(cfg)[1]
     waves = full_scale_waves(cfg, rng)
@@ -630,14 +628,22 @@ async def test_full_scale(dut):
     assert run.nframes == 1, f"{run.nframes} frames timed"
     got, x, beams = await check_periodic_entries(bench, cfg, waves)
     assert len(got) == 1, f"{len(got)} entries"
-    assert max(max(sums) for sums in x) == model.ADC_MAX * model.PERIODS_MAX < 1 << 28
+    largest = max(max(sums) for sums in x)
     peak = max(max(abs(value) for value in result.r) for result in beams)
-    bench.log.info("largest chip sum %d (bound 2^28), largest |r| %d (bound 2^39), E1 %s, E2 %s",
-                   max(max(sums) for sums in x), peak, [result.e1 for result in beams],
-                   [result.e2 for result in beams])
+    bench.log.info("largest chip sum %d (bound 2^28), largest |r| %d (bound 2^39), E1 %s, E2 %s", largest, peak,
+                   [result.e1 for result in beams], [result.e2 for result in beams])
+    assert largest == model.ADC_MAX * periods < 1 << 28
     assert peak < 1 << 39
     speed.report("full scale")
     bench.assert_no_errors()
+
+
+# Long: runs only when selected by name (COCOTB_TEST_FILTER)
+@cocotb.test(timeout_time=100, timeout_unit="ms", skip=True)
+async def test_full_scale(dut):
+    """m = 7, PERIODS = 65,536 at D = 1 (8,323,072 cycles), the accumulator
+    and the transform at their bounds."""
+    await full_scale_frame(dut, model.PERIODS_MAX, 8_500_000)
 
 
 # Interrupt handler at the target rate
