@@ -189,10 +189,15 @@ side replays each frame with its own counters, started ``DMAX`` samples after
 the emitter side from a one-deep handoff. This works because every frame and
 guard is at least 127 samples long, and an assertion checks it.
 
-Each ingest delay line is a 64 x 12 register array (768 bits, below the size
-at which the RAM wrapper maps to macros). Its read address is the write
-address plus DELAY[b], taken from the reference-side configuration of the
-step, so a new DELAY applies from the first sample of its frame.
+Each ingest delay line is a 64 x 12 RAM behind ``blr_ram_1r1w`` (768 bits,
+which the wrapper builds from flops). Its read address is the write address
+plus ``DELAY[b] + 1``, taken from the reference-side configuration of the
+step, so a new DELAY applies from the first sample of its frame. The reference
+side starts each frame ``DMAX - 1`` samples after the emitter, so a sample
+spends ``DMAX - 1 - DELAY[b]`` samples in the line. At ``DELAY[b] = 63`` that
+is the word written in the same cycle, which a RAM cannot return, so the read
+is skipped and the sample is taken from a registered copy of the write data.
+No word is read and written in one cycle.
 
 With ``BLR_ASAP7_MACROS`` defined, the RAM wrapper builds a 512 x 40 lane from
 four 128 x 64 register-file macros. Only the addressed macro row is read, and

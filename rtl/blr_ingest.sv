@@ -18,6 +18,7 @@ module blr_ingest
 );
 
   localparam int LINE_ADDR_W = $clog2(DMAX);
+  localparam logic [DELAY_W-1:0] DELAY_BYPASS = DELAY_W'(DMAX - 1);
   localparam int INDEX_W = $clog2(DIAG_SAMPLES) + 1;
 
   // Input and line registers
@@ -27,13 +28,16 @@ module blr_ingest
   logic [NUM_BEAMS-1:0][ADC_W-1:0] line_in_r;
   logic [LINE_ADDR_W-1:0] write_addr_r;
   logic [NUM_BEAMS-1:0][LINE_ADDR_W-1:0] read_addr;
+  logic [NUM_BEAMS-1:0] read_en;
   logic [NUM_BEAMS-1:0][ADC_W-1:0] line_out;
+  logic [NUM_BEAMS-1:0] bypass_r;
+  logic [NUM_BEAMS-1:0][ADC_W-1:0] bypass_data_r;
 
   // Aligned step
   logic step_valid_r;
   blr_ref_t step_r;
   logic step_diag_r;
-  logic [NUM_BEAMS-1:0][ADC_W-1:0] sample_r;
+  logic [NUM_BEAMS-1:0][ADC_W-1:0] sample;
 
   // Integration and capture
   logic chip_open_r, chip_open_nxt;
@@ -74,20 +78,43 @@ module blr_ingest
     end
   end
 
-  // Keep one delay line per beam, so that each stays a small register array
+  // Keep one delay line per beam, each small enough for the wrapper to build from flops
+  // The line holds the samples of DMAX - 1 - DELAY[b] steps. At DELAY[b] = DMAX - 1 that is the
+  // word written in the same cycle, which the RAM cannot return, so that sample comes from a copy
+  // of the write data instead.
   for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_line
-    logic [ADC_W-1:0] line_r[DMAX];
+    assign read_addr[b] = write_addr_r + LINE_ADDR_W'(1) + LINE_ADDR_W'(i_ref_cfg.cfg.delay[b]);
+    assign read_en[b]   = line_valid_r && (i_ref_cfg.cfg.delay[b] != DELAY_BYPASS);
 
-    // Write the newest sample
+    blr_ram_1r1w #(
+        .WIDTH(ADC_W),
+        .DEPTH(DMAX)
+    ) u_line (
+        .i_clk    (i_clk),
+        .i_rd_en  (read_en[b]),
+        .i_rd_addr(read_addr[b]),
+        .o_rd_data(line_out[b]),
+        .i_wr_en  (line_valid_r),
+        .i_wr_addr(write_addr_r),
+        .i_wr_data(line_in_r[b])
+    );
+
+    // Bypass the line at the largest delay
     always_ff @(posedge i_clk) begin
-      if (line_valid_r) begin
-        line_r[write_addr_r] <= line_in_r[b];
+      if (!i_rst_n) begin
+        bypass_r[b] <= 1'b0;
+      end else if (line_valid_r) begin
+        bypass_r[b] <= !read_en[b];
       end
     end
 
-    // Read sample j - (DMAX - DELAY[b]), which sits DELAY[b] words past the write address
-    assign read_addr[b] = write_addr_r + i_ref_cfg.cfg.delay[b];
-    assign line_out[b]  = line_r[read_addr[b]];
+    always_ff @(posedge i_clk) begin
+      if (line_valid_r) begin
+        bypass_data_r[b] <= line_in_r[b];
+      end
+    end
+
+    assign sample[b] = bypass_r[b] ? bypass_data_r[b] : line_out[b];
   end
 
   // Align the delayed samples with their reference step
@@ -102,12 +129,6 @@ module blr_ingest
         step_r <= i_ref;
         step_diag_r <= i_ref_cfg.cfg.diag;
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (line_valid_r) begin
-      sample_r <= line_out;
     end
   end
 
@@ -127,9 +148,9 @@ module blr_ingest
 
     // Detect clipped samples and add each sample into its chip
     for (int b = 0; b < NUM_BEAMS; b++) begin
-      clip[b] = accum && ((sample_r[b] == '0) || (sample_r[b] == ADC_W'(ADC_MAX)));
-      sum_wide[b] = (step_r.frame_first || !chip_open_r) ? (CHIP_W + 1)'(sample_r[b]) :
-          (CHIP_W + 1)'(sum_r[b]) + (CHIP_W + 1)'(sample_r[b]);
+      clip[b] = accum && ((sample[b] == '0) || (sample[b] == ADC_W'(ADC_MAX)));
+      sum_wide[b] = (step_r.frame_first || !chip_open_r) ? (CHIP_W + 1)'(sample[b]) :
+          (CHIP_W + 1)'(sum_r[b]) + (CHIP_W + 1)'(sample[b]);
     end
 
     if (accum) begin
@@ -152,7 +173,7 @@ module blr_ingest
         item.period_first = 1'b1;
         item.addr = index[STATE_W-1:0];
         for (int b = 0; b < NUM_BEAMS; b++) begin
-          item.value[b] = CHIP_W'(sample_r[b]);
+          item.value[b] = CHIP_W'(sample[b]);
         end
       end else begin
         // Dump the sum at the chip's last sample
@@ -236,6 +257,12 @@ module blr_ingest
         check_items_r <= o_chip.frame_last ? '0 : check_items_r + 32'd1;
       end
     end
+  end
+
+  for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_line_assert
+    a_line_read_apart :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_en[b] |-> read_addr[b] != write_addr_r);
   end
 
   a_reference_aligned :

@@ -26,6 +26,7 @@ module blr_seq
   localparam logic [PATTERN_W-1:0] PATTERN_LAST = 4'd9;
   localparam int WAIT_W = $clog2(DMAX + 1);
   localparam logic [WAIT_W-1:0] WAIT_LOAD = WAIT_W'(DMAX);
+  localparam logic [WAIT_W-1:0] REF_WAIT_LOAD = WAIT_W'(DMAX - 1);
   localparam int DRAIN_W = 2;
   localparam logic [DRAIN_W-1:0] DRAIN_LOAD = 2'd3;
 
@@ -313,7 +314,7 @@ module blr_seq
     ref_wait_nxt = ref_wait_r;
     if (enter_frame) begin
       ref_pend_nxt = 1'b1;
-      ref_wait_nxt = WAIT_LOAD;
+      ref_wait_nxt = REF_WAIT_LOAD;
     end else if (ref_start) begin
       ref_pend_nxt = 1'b0;
     end else if (i_adc_valid && ref_pend_r) begin
