@@ -33,6 +33,7 @@ module blr_accum
 
     // Status
     output logic o_overrun,
+    output logic o_gap,
     output logic o_idle
 );
 
@@ -56,6 +57,7 @@ module blr_accum
     logic write;
     logic add;
     logic last;
+    logic gap;
     logic [SET_W-1:0] set;
   } stage_ctrl_t;
 
@@ -83,6 +85,7 @@ module blr_accum
   logic [NUM_BEAMS-1:0][ACC_W:0] sum;
   logic wr_en_r;
   logic last_done_r;
+  logic last_gap_r;
   logic [SET_W-1:0] wr_set_r;
   logic [STATE_W-1:0] wr_addr_r;
   logic [NUM_BEAMS-1:0][ACC_W-1:0] wr_data_r;
@@ -152,6 +155,7 @@ module blr_accum
       stage_ctrl_r[STAGE_ISSUE].add <= i_chip_valid && chip_stored && i_chip.store
           && !i_chip.period_first;
       stage_ctrl_r[STAGE_ISSUE].last <= chip_end;
+      stage_ctrl_r[STAGE_ISSUE].gap <= chip_end && i_chip.gap;
       stage_ctrl_r[STAGE_ISSUE].set <= chip_set;
       for (int stage = STAGE_ISSUE + 1; stage < STAGES; stage++) begin
         stage_ctrl_r[stage] <= stage_ctrl_r[stage-1];
@@ -187,11 +191,13 @@ module blr_accum
     if (!i_rst_n) begin
       wr_en_r <= 1'b0;
       last_done_r <= 1'b0;
+      last_gap_r <= 1'b0;
       wr_set_r <= '0;
     end else begin
       wr_en_r <= stage_ctrl_r[STAGE_ADD].write;
       last_done_r <= stage_ctrl_r[STAGE_ADD].valid && stage_ctrl_r[STAGE_ADD].stored
           && stage_ctrl_r[STAGE_ADD].last;
+      last_gap_r <= stage_ctrl_r[STAGE_ADD].gap;
       wr_set_r <= stage_ctrl_r[STAGE_ADD].set;
     end
   end
@@ -219,13 +225,14 @@ module blr_accum
   end
 
   // Move each set through accumulate, handoff and chain
+  // An incomplete frame frees its set once its last write has retired and never reaches the chain.
   assign frame_fire = frame_valid_r && i_frame_ready;
 
   always_comb begin
     set_state_nxt = set_state_r;
     for (int set = 0; set < NUM_SETS; set++) begin
       if (last_done_r && (wr_set_r == SET_W'(set))) begin
-        set_state_nxt[set] = SET_HANDOFF;
+        set_state_nxt[set] = last_gap_r ? SET_FREE : SET_HANDOFF;
       end
       if (frame_fire && (present_set_r == SET_W'(set))) begin
         set_state_nxt[set] = SET_CHAIN;
@@ -289,6 +296,7 @@ module blr_accum
   assign o_frame.set = present_set_r;
   assign o_frame.clip = frame_clip_r[present_set_r];
   assign o_overrun = overrun_r;
+  assign o_gap = last_done_r && last_gap_r;
 
   always_comb begin
     o_idle = !frame_open_r;
@@ -305,6 +313,7 @@ module blr_accum
   logic [31:0] stored_count;
   logic [31:0] expected_count_r;
   logic frame_diag_r;
+  logic [NUM_SETS-1:0] check_gap_r;
 
   // Count the chips written in the open frame
   always_comb begin
@@ -319,7 +328,15 @@ module blr_accum
       stored_count_r <= '0;
       expected_count_r <= '0;
       frame_diag_r <= 1'b0;
+      check_gap_r <= '0;
     end else begin
+      for (int set = 0; set < NUM_SETS; set++) begin
+        if (chip_start && start_ok && (start_set == SET_W'(set))) begin
+          check_gap_r[set] <= 1'b0;
+        end else if (chip_end && chip_stored && i_chip.gap && (chip_set == SET_W'(set))) begin
+          check_gap_r[set] <= 1'b1;
+        end
+      end
       if (i_chip_valid) begin
         stored_count_r <= stored_count;
       end
@@ -393,6 +410,17 @@ module blr_accum
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_frame_valid |-> (set_state_r[present_set_r] == SET_HANDOFF))
   else $error("frame offered for set %0d that is not waiting", present_set_r);
+
+  a_gap_not_handed_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_frame_valid || frame_fire) |-> !check_gap_r[present_set_r])
+  else $error("incomplete frame of set %0d offered to the chain", present_set_r);
+
+  a_gap_set_freed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gap |=> (set_state_r[$past(
+      wr_set_r
+  )] == SET_FREE))
+  else $error("set of an incomplete frame not freed");
 
   a_done_from_accum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -49,6 +49,7 @@ module blr_csr
     input logic i_ev_bus_error,
     input logic i_ev_drop,
     input logic i_ev_overrun,
+    input logic i_ev_gap,
     input logic [NUM_BEAMS-1:0] i_clip_event,
 
     // Ring indices
@@ -73,6 +74,7 @@ module blr_csr
   localparam int STATUS_PENDING = 2;
   localparam int STATUS_REJECT = 3;
   localparam int STATUS_RUNNING = 4;
+  localparam int STATUS_GAP = 5;
 
   // Cycles after o_run falls before the idle inputs are trusted
   localparam int STOP_SETTLE = 3;
@@ -85,6 +87,7 @@ module blr_csr
   localparam logic [WORD_W-1:0] WORD_DROPS = REG_DROPS[AXIL_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] WORD_OVERRUNS = REG_OVERRUNS[AXIL_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] WORD_BUS_ERRORS = REG_BUS_ERRORS[AXIL_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] WORD_GAPS = REG_GAPS[AXIL_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] WORD_IRQ_STATUS = REG_IRQ_STATUS[AXIL_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] WORD_IRQ_ENABLE = REG_IRQ_ENABLE[AXIL_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] WORD_CFG_MODE = REG_CFG_MODE[AXIL_ADDR_W-1:2];
@@ -145,6 +148,7 @@ module blr_csr
   logic wr_drops;
   logic wr_overruns;
   logic wr_bus_errors;
+  logic wr_gaps;
   logic [NUM_BEAMS-1:0] wr_clip;
   logic wr_irq_status;
   logic wr_irq_enable;
@@ -236,6 +240,10 @@ module blr_csr
   logic [CNT_W-1:0] overruns_nxt;
   logic [CNT_W-1:0] bus_errors_r;
   logic [CNT_W-1:0] bus_errors_nxt;
+  logic [CNT_W-1:0] gaps_r;
+  logic [CNT_W-1:0] gaps_nxt;
+  logic gap_seen_r;
+  logic gap_seen_nxt;
   logic [NUM_BEAMS-1:0][CNT_W-1:0] clip_r;
   logic [NUM_BEAMS-1:0][CNT_W-1:0] clip_nxt;
 
@@ -346,6 +354,7 @@ module blr_csr
     status_word[STATUS_PENDING] = pend_valid_r;
     status_word[STATUS_REJECT] = reject_r;
     status_word[STATUS_RUNNING] = i_seq_running;
+    status_word[STATUS_GAP] = gap_seen_r;
 
     mode_word = '0;
     mode_word[3:0] = staging_r.m;
@@ -384,6 +393,7 @@ module blr_csr
       WORD_DROPS: rd_word = drops_r;
       WORD_OVERRUNS: rd_word = overruns_r;
       WORD_BUS_ERRORS: rd_word = bus_errors_r;
+      WORD_GAPS: rd_word = gaps_r;
       WORD_IRQ_STATUS: rd_word = irq_status_word;
       WORD_IRQ_ENABLE: rd_word = irq_enable_word;
       WORD_CFG_MODE: rd_word = mode_word;
@@ -413,6 +423,7 @@ module blr_csr
     wr_drops = write_fire && (aw_word_r == WORD_DROPS);
     wr_overruns = write_fire && (aw_word_r == WORD_OVERRUNS);
     wr_bus_errors = write_fire && (aw_word_r == WORD_BUS_ERRORS);
+    wr_gaps = write_fire && (aw_word_r == WORD_GAPS);
     wr_irq_status = write_fire && (aw_word_r == WORD_IRQ_STATUS);
     wr_irq_enable = write_fire && (aw_word_r == WORD_IRQ_ENABLE);
     wr_mode = write_fire && (aw_word_r == WORD_CFG_MODE);
@@ -602,6 +613,8 @@ module blr_csr
     drops_nxt = (wr_drops ? '0 : drops_r) + CNT_W'(i_ev_drop);
     overruns_nxt = (wr_overruns ? '0 : overruns_r) + CNT_W'(i_ev_overrun);
     bus_errors_nxt = (wr_bus_errors ? '0 : bus_errors_r) + CNT_W'(i_ev_bus_error);
+    gaps_nxt = (wr_gaps ? '0 : gaps_r) + CNT_W'(i_ev_gap);
+    gap_seen_nxt = (gap_seen_r && !wr_gaps) || i_ev_gap;
     for (int b = 0; b < NUM_BEAMS; b++) begin
       clip_nxt[b] = (wr_clip[b] ? '0 : clip_r[b]) + CNT_W'(i_clip_event[b]);
     end
@@ -616,6 +629,7 @@ module blr_csr
     irq_event[IRQ_OVERRUN] = i_ev_overrun;
     irq_event[IRQ_REJECT] = reject_event;
     irq_event[IRQ_IDLE] = idle_event;
+    irq_event[IRQ_GAP] = i_ev_gap;
 
     irq_clear = wr_irq_status ? strobed_data[IRQ_W-1:0] : '0;
     irq_status_nxt = (irq_status_r & ~irq_clear) | irq_event;
@@ -670,6 +684,8 @@ module blr_csr
       drops_r <= '0;
       overruns_r <= '0;
       bus_errors_r <= '0;
+      gaps_r <= '0;
+      gap_seen_r <= 1'b0;
       clip_r <= '0;
     end else begin
       staging_r <= staging_nxt;
@@ -678,6 +694,8 @@ module blr_csr
       drops_r <= drops_nxt;
       overruns_r <= overruns_nxt;
       bus_errors_r <= bus_errors_nxt;
+      gaps_r <= gaps_nxt;
+      gap_seen_r <= gap_seen_nxt;
       clip_r <= clip_nxt;
     end
   end

@@ -7,7 +7,6 @@ module blr_ingest
     input  logic                                       i_rst_n,
     input  logic                                       i_adc_valid,
     input  logic           [NUM_BEAMS-1:0][ ADC_W-1:0] i_adc_data,
-    input  logic                                       i_ref_valid,
     input  blr_ref_t                                   i_ref,
     input  blr_frame_cfg_t                             i_ref_cfg,
     output logic                                       o_chip_valid,
@@ -17,27 +16,33 @@ module blr_ingest
     output logic           [NUM_BEAMS-1:0]             o_clip_event
 );
 
+  localparam int LINE_W = ADC_W + 1;
   localparam int LINE_ADDR_W = $clog2(DMAX);
   localparam logic [DELAY_W-1:0] DELAY_BYPASS = DELAY_W'(DMAX - 1);
   localparam int INDEX_W = $clog2(DIAG_SAMPLES) + 1;
 
+  // A word of the line, the valid bit above the sample
+  typedef struct packed {
+    logic valid;
+    logic [ADC_W-1:0] data;
+  } line_word_t;
+
   // Input and line registers
   logic adc_valid_r;
   logic [NUM_BEAMS-1:0][ADC_W-1:0] adc_r;
-  logic line_valid_r;
-  logic [NUM_BEAMS-1:0][ADC_W-1:0] line_in_r;
+  line_word_t [NUM_BEAMS-1:0] line_in_r;
   logic [LINE_ADDR_W-1:0] write_addr_r;
   logic [NUM_BEAMS-1:0][LINE_ADDR_W-1:0] read_addr;
   logic [NUM_BEAMS-1:0] read_en;
-  logic [NUM_BEAMS-1:0][ADC_W-1:0] line_out;
+  line_word_t [NUM_BEAMS-1:0] line_out;
   logic [NUM_BEAMS-1:0] bypass_r;
-  logic [NUM_BEAMS-1:0][ADC_W-1:0] bypass_data_r;
+  line_word_t [NUM_BEAMS-1:0] bypass_data_r;
 
   // Aligned step
-  logic step_valid_r;
   blr_ref_t step_r;
   logic step_diag_r;
-  logic [NUM_BEAMS-1:0][ADC_W-1:0] sample;
+  line_word_t [NUM_BEAMS-1:0] sample;
+  logic [NUM_BEAMS-1:0] sample_valid;
 
   // Integration and capture
   logic chip_open_r, chip_open_nxt;
@@ -49,52 +54,51 @@ module blr_ingest
   logic [NUM_BEAMS-1:0][CHIP_W:0] sum_wide;
   logic [NUM_BEAMS-1:0] clip;
   logic accum;
+  logic gap_r, gap_nxt;
+  logic frame_gap;
   logic [NUM_BEAMS-1:0][CLIP_W-1:0] clip_count_r, clip_count_nxt;
   logic item_valid;
   blr_chip_t item;
   blr_frame_cfg_t chip_cfg_r;
 
   // Register the ADC inputs
+  // The data of a cycle without valid is zeroed, so that nothing unknown reaches the sums of the
+  // frame that it makes incomplete.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       adc_valid_r  <= 1'b0;
-      line_valid_r <= 1'b0;
       write_addr_r <= '0;
     end else begin
       adc_valid_r  <= i_adc_valid;
-      line_valid_r <= adc_valid_r;
-      if (line_valid_r) begin
-        write_addr_r <= write_addr_r + LINE_ADDR_W'(1);
-      end
+      write_addr_r <= write_addr_r + LINE_ADDR_W'(1);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_adc_valid) begin
-      adc_r <= i_adc_data;
-    end
-    if (adc_valid_r) begin
-      line_in_r <= adc_r;
+    adc_r <= i_adc_valid ? i_adc_data : '0;
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      line_in_r[b].valid <= adc_valid_r;
+      line_in_r[b].data  <= adc_r[b];
     end
   end
 
   // Keep one delay line per beam, each small enough for the wrapper to build from flops
-  // The line holds the samples of DMAX - 1 - DELAY[b] steps. At DELAY[b] = DMAX - 1 that is the
-  // word written in the same cycle, which the RAM cannot return, so that sample comes from a copy
-  // of the write data instead.
+  // The line holds a word for DMAX - 1 - DELAY[b] cycles. At DELAY[b] = DMAX - 1 that is the word
+  // written in the same cycle, which the RAM cannot return, so that word comes from a copy of the
+  // write data instead.
   for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_line
     assign read_addr[b] = write_addr_r + LINE_ADDR_W'(1) + LINE_ADDR_W'(i_ref_cfg.cfg.delay[b]);
-    assign read_en[b]   = line_valid_r && (i_ref_cfg.cfg.delay[b] != DELAY_BYPASS);
+    assign read_en[b]   = i_ref_cfg.cfg.delay[b] != DELAY_BYPASS;
 
     blr_ram_1r1w #(
-        .WIDTH(ADC_W),
+        .WIDTH(LINE_W),
         .DEPTH(DMAX)
     ) u_line (
         .i_clk    (i_clk),
         .i_rd_en  (read_en[b]),
         .i_rd_addr(read_addr[b]),
         .o_rd_data(line_out[b]),
-        .i_wr_en  (line_valid_r),
+        .i_wr_en  (1'b1),
         .i_wr_addr(write_addr_r),
         .i_wr_data(line_in_r[b])
     );
@@ -103,54 +107,54 @@ module blr_ingest
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         bypass_r[b] <= 1'b0;
-      end else if (line_valid_r) begin
+      end else begin
         bypass_r[b] <= !read_en[b];
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (line_valid_r) begin
-        bypass_data_r[b] <= line_in_r[b];
-      end
+      bypass_data_r[b] <= line_in_r[b];
     end
 
     assign sample[b] = bypass_r[b] ? bypass_data_r[b] : line_out[b];
+    assign sample_valid[b] = sample[b].valid;
   end
 
   // Align the delayed samples with their reference step
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      step_valid_r <= 1'b0;
       step_r <= '0;
       step_diag_r <= 1'b0;
     end else begin
-      step_valid_r <= i_ref_valid;
-      if (i_ref_valid) begin
-        step_r <= i_ref;
-        step_diag_r <= i_ref_cfg.cfg.diag;
-      end
+      step_r <= i_ref;
+      step_diag_r <= i_ref_cfg.cfg.diag;
     end
   end
 
   // Integrate, dump and capture
   always_comb begin
-    accum = step_valid_r && step_r.accum;
+    accum = step_r.accum;
     chip_open_nxt = chip_open_r;
     first_chip_nxt = first_chip_r;
     sum_nxt = sum_r;
     index_nxt = index_r;
     clip_count_nxt = clip_count_r;
+    gap_nxt = gap_r;
     item_valid = 1'b0;
     item = '0;
 
     index = step_r.frame_first ? '0 : index_r;
     in_window = !index[INDEX_W-1];
 
+    // Note a cycle without valid in the window of any beam
+    frame_gap = (!step_r.frame_first && gap_r) || !(&sample_valid);
+
     // Detect clipped samples and add each sample into its chip
     for (int b = 0; b < NUM_BEAMS; b++) begin
-      clip[b] = accum && ((sample[b] == '0) || (sample[b] == ADC_W'(ADC_MAX)));
-      sum_wide[b] = (step_r.frame_first || !chip_open_r) ? (CHIP_W + 1)'(sample[b]) :
-          (CHIP_W + 1)'(sum_r[b]) + (CHIP_W + 1)'(sample[b]);
+      clip[b] = accum && sample_valid[b] &&
+          ((sample[b].data == '0) || (sample[b].data == ADC_W'(ADC_MAX)));
+      sum_wide[b] = (step_r.frame_first || !chip_open_r) ? (CHIP_W + 1)'(sample[b].data) :
+          (CHIP_W + 1)'(sum_r[b]) + (CHIP_W + 1)'(sample[b].data);
     end
 
     if (accum) begin
@@ -158,7 +162,8 @@ module blr_ingest
         sum_nxt[b] = sum_wide[b][CHIP_W-1:0];
         clip_count_nxt[b] = (step_r.frame_first ? '0 : clip_count_r[b]) + CLIP_W'(clip[b]);
       end
-      chip_open_nxt  = !step_r.chip_last;
+      gap_nxt = frame_gap;
+      chip_open_nxt = !step_r.chip_last;
       first_chip_nxt = step_r.frame_first ? !step_r.chip_last : first_chip_r && !step_r.chip_last;
 
       // Pass raw samples in a diagnostic frame, up to DIAG_SAMPLES and the frame's last one
@@ -170,10 +175,11 @@ module blr_ingest
         item.store = in_window;
         item.frame_first = step_r.frame_first;
         item.frame_last = step_r.frame_last;
+        item.gap = step_r.frame_last && frame_gap;
         item.period_first = 1'b1;
         item.addr = index[STATE_W-1:0];
         for (int b = 0; b < NUM_BEAMS; b++) begin
-          item.value[b] = CHIP_W'(sample[b]);
+          item.value[b] = CHIP_W'(sample[b].data);
         end
       end else begin
         // Dump the sum at the chip's last sample
@@ -181,6 +187,7 @@ module blr_ingest
         item.store = 1'b1;
         item.frame_first = step_r.frame_first || first_chip_r;
         item.frame_last = step_r.frame_last;
+        item.gap = step_r.frame_last && frame_gap;
         item.period_first = step_r.period_first;
         item.addr = step_r.state;
         for (int b = 0; b < NUM_BEAMS; b++) begin
@@ -197,6 +204,7 @@ module blr_ingest
       sum_r <= '0;
       index_r <= '0;
       clip_count_r <= '0;
+      gap_r <= 1'b0;
       o_clip_event <= '0;
       o_chip_valid <= 1'b0;
       o_chip <= '0;
@@ -207,6 +215,7 @@ module blr_ingest
       sum_r <= sum_nxt;
       index_r <= index_nxt;
       clip_count_r <= clip_count_nxt;
+      gap_r <= gap_nxt;
       o_clip_event <= clip;
       o_chip_valid <= item_valid;
       if (item_valid) begin
@@ -233,6 +242,7 @@ module blr_ingest
   logic [CHIP_DIV_W-1:0] check_chip_div;
   // Wide enough for the longest frame, 65,536 periods x 4,095 chips
   logic [31:0] check_items_r;
+  logic [LINE_ADDR_W:0] check_fill_r;
 
   always_comb begin
     check_steps = step_r.frame_first ? 32'd1 : check_steps_r + 32'd1;
@@ -248,7 +258,11 @@ module blr_ingest
       check_steps_r <= '0;
       check_chip_steps_r <= '0;
       check_items_r <= '0;
+      check_fill_r <= '0;
     end else begin
+      if (check_fill_r != (LINE_ADDR_W + 1)'(DMAX)) begin
+        check_fill_r <= check_fill_r + 1'b1;
+      end
       if (accum) begin
         check_steps_r <= check_steps;
         check_chip_steps_r <= check_chip_steps;
@@ -265,8 +279,13 @@ module blr_ingest
       read_en[b] |-> read_addr[b] != write_addr_r);
   end
 
-  a_reference_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ref_valid == line_valid_r);
+  a_line_written_since_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accum |-> check_fill_r == (LINE_ADDR_W + 1)'(DMAX));
+
+  a_gap_only_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_chip_valid && o_chip.gap |-> o_chip.frame_last);
 
   a_frame_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

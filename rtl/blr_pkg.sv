@@ -83,6 +83,7 @@ package blr_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_DROPS = 12'h010;
   localparam logic [AXIL_ADDR_W-1:0] REG_OVERRUNS = 12'h014;
   localparam logic [AXIL_ADDR_W-1:0] REG_BUS_ERRORS = 12'h018;
+  localparam logic [AXIL_ADDR_W-1:0] REG_GAPS = 12'h01C;
   localparam logic [AXIL_ADDR_W-1:0] REG_CLIP0 = 12'h020;
   localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_STATUS = 12'h040;
   localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h044;
@@ -108,7 +109,8 @@ package blr_pkg;
   localparam int IRQ_OVERRUN = 3;
   localparam int IRQ_REJECT = 4;
   localparam int IRQ_IDLE = 5;
-  localparam int IRQ_W = 6;
+  localparam int IRQ_GAP = 6;
+  localparam int IRQ_W = 7;
 
   // Reset values of the frame configuration
   localparam logic [M_W-1:0] RST_M = 4'd12;
@@ -165,6 +167,7 @@ package blr_pkg;
     logic store;
     logic frame_first;
     logic frame_last;
+    logic gap;
     logic period_first;
     logic [STATE_W-1:0] addr;
     logic [NUM_BEAMS-1:0][CHIP_W-1:0] value;

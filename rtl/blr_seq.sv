@@ -5,7 +5,6 @@ module blr_seq
 (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
-    input  logic                           i_adc_valid,
     input  logic                           i_run,
     input  logic                           i_pend_valid,
     // The frame number of the pending copy is not read, the reference side numbers frames
@@ -15,7 +14,6 @@ module blr_seq
     output logic                           o_pend_take,
     output logic                           o_running,
     output logic           [NUM_BEAMS-1:0] o_emit,
-    output logic                           o_ref_valid,
     output blr_ref_t                       o_ref,
     output blr_frame_cfg_t                 o_ref_cfg
 );
@@ -97,7 +95,6 @@ module blr_seq
   emitter_t emitter_hold;
   emitter_t emitter_load;
   emitter_t emitter_step;
-  emitter_t emitter_sample;
   blr_cfg_t active_cfg_r, active_cfg_nxt;
   blr_derived_t active_drv_r, active_drv_nxt;
   logic [LENGTH_W-1:0] active_length_r, active_length_nxt;
@@ -105,7 +102,6 @@ module blr_seq
   logic emit_hold;
   logic emit_load;
   logic emit_step;
-  logic emit_sample;
   logic emit_bit_nxt;
 
   logic emitting;
@@ -132,23 +128,18 @@ module blr_seq
   logic [WAIT_W-1:0] tail_r, tail_nxt;
 
   // Reference side
-  logic ref_start_due;
   logic ref_start;
   ref_pos_t ref_r, ref_nxt;
   ref_pos_t ref_start_pos;
   ref_pos_t ref_pos;
   ref_pos_t ref_advance;
   logic ref_period_last;
-  blr_ref_t ref_step_held;
-  blr_ref_t ref_step_sample;
   blr_ref_t ref_step;
   logic [FRAME_NUM_W-1:0] frame_count_r, frame_count_nxt;
 
   // Reference output pipeline
-  logic stage_valid_r;
   blr_ref_t stage_ref_r;
   logic stage_load_r;
-  logic out_valid_r;
   blr_ref_t out_ref_r;
   blr_frame_cfg_t out_cfg_r, out_cfg_nxt;
   logic [DRAIN_W-1:0] drain_r, drain_nxt;
@@ -170,25 +161,23 @@ module blr_seq
   endfunction
 
   // Decide the emitter's segment
-  // The conditions assume that a sample arrives. i_adc_valid comes straight from the pin, so it
-  // only gates the segment end and selects the next position at the end.
   always_comb begin
     emitting = emitter_r.seg != SEG_IDLE;
     chip_last = emitter_r.div == '0;
     period_last = chip_last && (emitter_r.chip == '0);
     stopping = emitter_r.stop || !i_run;
 
-    // End a guard at the first period end whose samples cover the previous period length
+    // End a guard at the first period end whose cycles cover the previous period length
     if (emitter_r.seg == SEG_GUARD) begin
       seg_done = stopping || (period_last && (emitter_r.guard_left <= LENGTH_W'(1)));
     end else begin
       seg_done = emitting && period_last && (emitter_r.period == PERIODS_W'(1));
     end
-    boundary = i_adc_valid && seg_done && !stopping;
+    boundary = seg_done && !stopping;
     start = !emitting && i_run && i_pend_valid;
     take = start || (boundary && i_pend_valid);
 
-    // A load comes from a start or a boundary, never both, so its copy does not need the sample
+    // A load comes from a start or a boundary, never both, so the pending flag alone selects its copy
     load_take = start || i_pend_valid;
     new_m = load_take ? i_pend.cfg.m : active_cfg_r.m;
     new_chip_div = load_take ? i_pend.cfg.chip_div : active_cfg_r.chip_div;
@@ -241,7 +230,7 @@ module blr_seq
     emit_load = new_diag ? 1'b0 : new_start_state[0];
   end
 
-  // Step the emitter's counters by one sample
+  // Step the emitter's counters by one cycle
   always_comb begin
     emitter_step = emitter_hold;
     emit_step = emit_hold;
@@ -274,42 +263,27 @@ module blr_seq
     end
   end
 
-  // Advance the emitter by one sample
+  // Advance the emitter by one cycle
   // A halt leaves the counters loaded or stepped, which is harmless because the next load sets them
   // all. Holding them instead would put the late halt decision into the carry chains.
   always_comb begin
     if (seg_done || start) begin
-      emitter_sample = emitter_load;
-      emit_sample = emit_load;
-    end else begin
-      emitter_sample = emitter_step;
-      emit_sample = emit_step;
-    end
-    if (seg_done && stopping) begin
-      emitter_sample.seg = SEG_IDLE;
-      emitter_sample.stop = 1'b0;
-      emit_sample = 1'b0;
-    end
-  end
-
-  // Select by the sample last
-  always_comb begin
-    if (i_adc_valid) begin
-      emitter_nxt  = emitter_sample;
-      emit_bit_nxt = emit_sample;
-    end else if (start) begin
       emitter_nxt  = emitter_load;
       emit_bit_nxt = emit_load;
     end else begin
-      emitter_nxt  = emitter_hold;
-      emit_bit_nxt = emit_hold;
+      emitter_nxt  = emitter_step;
+      emit_bit_nxt = emit_step;
+    end
+    if (seg_done && stopping) begin
+      emitter_nxt.seg = SEG_IDLE;
+      emitter_nxt.stop = 1'b0;
+      emit_bit_nxt = 1'b0;
     end
   end
 
-  // Hand each frame start to the reference side DMAX samples later
+  // Hand each frame start to the reference side
   always_comb begin
-    ref_start_due = ref_pend_r && (ref_wait_r == '0);
-    ref_start = i_adc_valid && ref_start_due;
+    ref_start = ref_pend_r && (ref_wait_r == '0);
     ref_pend_nxt = ref_pend_r;
     ref_wait_nxt = ref_wait_r;
     if (enter_frame) begin
@@ -317,26 +291,24 @@ module blr_seq
       ref_wait_nxt = REF_WAIT_LOAD;
     end else if (ref_start) begin
       ref_pend_nxt = 1'b0;
-    end else if (i_adc_valid && ref_pend_r) begin
+    end else if (ref_pend_r) begin
       ref_wait_nxt = ref_wait_r - WAIT_W'(1);
     end
   end
 
-  // Count down until the reference side has passed the emitter's last active sample
+  // Count down until the reference side has passed the emitter's last active cycle
   always_comb begin
     tail_nxt = tail_r;
-    if (i_adc_valid) begin
-      if (emitting) begin
-        tail_nxt = WAIT_LOAD;
-      end else if (tail_r != '0) begin
-        tail_nxt = tail_r - WAIT_W'(1);
-      end
+    if (emitting) begin
+      tail_nxt = WAIT_LOAD;
+    end else if (tail_r != '0) begin
+      tail_nxt = tail_r - WAIT_W'(1);
     end
   end
 
-  // Select the reference position that a sample would take
-  // A frame is replayed from the active copy, which still holds it DMAX samples after its start
-  // because every frame is longer than DMAX samples. Guards are not replayed.
+  // Select the reference position
+  // A frame is replayed from the active copy, which still holds it DMAX cycles after its start
+  // because every frame is longer than DMAX cycles. Guards are not replayed.
   always_comb begin
     ref_start_pos.in_frame = 1'b1;
     ref_start_pos.m = active_cfg_r.m;
@@ -348,32 +320,27 @@ module blr_seq
     ref_start_pos.chip = chip_load(active_cfg_r.m);
     ref_start_pos.period = active_cfg_r.periods;
     ref_start_pos.first_period = 1'b1;
-    ref_pos = ref_start_due ? ref_start_pos : ref_r;
+    ref_pos = ref_start ? ref_start_pos : ref_r;
   end
 
   // Form the reference step
-  always_comb begin
-    ref_step_sample = position_step(
+  assign ref_step = position_step(
       ref_pos.in_frame,
-      ref_start_due,
+      ref_start,
       ref_pos.div,
       ref_pos.chip,
       ref_pos.period,
       ref_pos.first_period,
       ref_pos.state
-    );
-    ref_step_held = position_step(ref_r.in_frame, 1'b0, ref_r.div, ref_r.chip, ref_r.period,
-                                  ref_r.first_period, ref_r.state);
-    ref_step = i_adc_valid ? ref_step_sample : ref_step_held;
-  end
+  );
 
-  // Advance the reference side as if a sample arrives
+  // Advance the reference side by one cycle
   always_comb begin
-    ref_period_last = ref_step_sample.chip_last && (ref_pos.chip == '0);
+    ref_period_last = ref_step.chip_last && (ref_pos.chip == '0);
     ref_advance = ref_pos;
-    ref_advance.in_frame = !ref_step_sample.frame_last;
+    ref_advance.in_frame = !ref_step.frame_last;
     ref_advance.div = ref_pos.div - DIV_W'(1);
-    if (ref_step_sample.chip_last) begin
+    if (ref_step.chip_last) begin
       ref_advance.div = div_load(ref_pos.chip_div);
       if (ref_period_last) begin
         ref_advance.state = ref_pos.start_state;
@@ -387,13 +354,13 @@ module blr_seq
     end
   end
 
-  // Take the sample only within a frame
-  assign ref_nxt = (i_adc_valid && ref_pos.in_frame) ? ref_advance : ref_r;
+  // Step only within a frame
+  assign ref_nxt = ref_pos.in_frame ? ref_advance : ref_r;
 
   // Cover the ingest pipeline behind the last reference step
   always_comb begin
     drain_nxt = drain_r;
-    if (out_valid_r && out_ref_r.accum) begin
+    if (out_ref_r.accum) begin
       drain_nxt = DRAIN_LOAD;
     end else if (drain_r != '0) begin
       drain_nxt = drain_r - DRAIN_W'(1);
@@ -437,10 +404,8 @@ module blr_seq
       tail_r <= '0;
       ref_r <= '0;
       frame_count_r <= '0;
-      stage_valid_r <= 1'b0;
       stage_ref_r <= '0;
       stage_load_r <= 1'b0;
-      out_valid_r <= 1'b0;
       out_ref_r <= '0;
       out_cfg_r <= '0;
       drain_r <= '0;
@@ -450,10 +415,8 @@ module blr_seq
       tail_r <= tail_nxt;
       ref_r <= ref_nxt;
       frame_count_r <= frame_count_nxt;
-      stage_valid_r <= i_adc_valid;
       stage_ref_r <= ref_step;
       stage_load_r <= ref_start;
-      out_valid_r <= stage_valid_r;
       out_ref_r <= stage_ref_r;
       out_cfg_r <= out_cfg_nxt;
       drain_r <= drain_nxt;
@@ -465,12 +428,10 @@ module blr_seq
   // last chip item in the ingest unit, which has no idle output of its own
   assign o_pend_take = take;
   assign o_emit = emit_r;
-  assign o_ref_valid = out_valid_r;
   assign o_ref = out_ref_r;
   assign o_ref_cfg = out_cfg_r;
   assign o_running = emitting || (tail_r != '0) || ref_pend_r || ref_r.in_frame ||
-      (stage_valid_r && stage_ref_r.accum) || (out_valid_r && out_ref_r.accum) ||
-      (drain_r != '0);
+      stage_ref_r.accum || out_ref_r.accum || (drain_r != '0);
 
   // Assertions
 `ifndef SYNTHESIS
@@ -479,6 +440,26 @@ module blr_seq
   logic [31:0] check_frame_length;
   logic [CHIP_DIV_W-1:0] check_chip_steps;
   logic [31:0] check_steps;
+  logic [31:0] check_emit_cycles_r;
+  logic [31:0] check_emit_cycles;
+  logic [31:0] check_emit_length;
+  logic check_emit_end;
+
+  // Count the cycles of each frame on the emitter
+  always_comb begin
+    check_emit_cycles = check_emit_cycles_r + 32'd1;
+    check_emit_length = 32'(active_cfg_r.periods) * 32'(code_period(active_cfg_r.m)) *
+        32'(active_cfg_r.chip_div);
+    check_emit_end = (emitter_r.seg == SEG_FRAME) && seg_done;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (emitter_r.seg != SEG_FRAME) || seg_done) begin
+      check_emit_cycles_r <= '0;
+    end else begin
+      check_emit_cycles_r <= check_emit_cycles;
+    end
+  end
 
   always_comb begin
     check_frame_length = 32'(o_ref_cfg.cfg.periods) * 32'(code_period(o_ref_cfg.cfg.m)) *
@@ -491,7 +472,7 @@ module blr_seq
     if (!i_rst_n) begin
       check_steps_r <= '0;
       check_chip_steps_r <= '0;
-    end else if (o_ref_valid && o_ref.accum) begin
+    end else if (o_ref.accum) begin
       check_steps_r <= check_steps;
       check_chip_steps_r <= o_ref.chip_last ? '0 : check_chip_steps;
     end
@@ -513,14 +494,13 @@ module blr_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     emitter_r.seg == SEG_IDLE |-> o_emit == '0);
 
-  a_emit_moves_on_samples :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
-      i_adc_valid
-  ) && !$past(
-      start
-  ) |-> $stable(
-      o_emit
-  ));
+  a_reference_distance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    enter_frame |-> ##(REF_WAIT_LOAD + 1) ref_start);
+
+  a_emitter_frame_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    check_emit_end |-> check_emit_cycles == check_emit_length);
 
   a_one_frame_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) enter_frame |-> !ref_pend_r);
@@ -539,31 +519,29 @@ module blr_seq
   a_ref_cfg_changes_at_frame_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$stable(
       o_ref_cfg
-  ) |-> o_ref_valid && o_ref.frame_first);
+  ) |-> o_ref.frame_first);
 
   a_ref_state_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ref_valid && o_ref.accum |->
+    o_ref.accum |->
       o_ref.state != '0 && (o_ref.state & ~state_mask(
       o_ref_cfg.cfg.m
   )) == '0);
 
   a_chip_last_every_div :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ref_valid && o_ref.accum |->
+    o_ref.accum |->
       o_ref.chip_last == (check_chip_steps == o_ref_cfg.cfg.chip_div));
 
   a_frame_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ref_valid && o_ref.accum |-> o_ref.frame_last == (check_steps == check_frame_length));
+    o_ref.accum |-> o_ref.frame_last == (check_steps == check_frame_length));
 
   a_frame_last_ends_chip :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ref_valid && o_ref.frame_last |-> o_ref.chip_last);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ref.frame_last |-> o_ref.chip_last);
 
   a_flags_only_in_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ref_valid && !o_ref.accum |-> o_ref == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_ref.accum |-> o_ref == '0);
 `endif
 
 endmodule

@@ -69,7 +69,6 @@ module blr_top
   logic pend_take;
   logic seq_running;
   logic chain_idle;
-  logic ref_valid;
   blr_ref_t ref_step;
   blr_frame_cfg_t ref_cfg;
 
@@ -99,6 +98,7 @@ module blr_top
   logic release_valid;
   logic [SET_W-1:0] release_set;
   logic overrun;
+  logic gap;
   logic accum_idle;
 
   // Transform and stream ports
@@ -148,14 +148,12 @@ module blr_top
   blr_seq u_seq (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_adc_valid (i_adc_valid),
       .i_run       (run),
       .i_pend_valid(pend_valid),
       .i_pend      (pend),
       .o_pend_take (pend_take),
       .o_running   (seq_running),
       .o_emit      (o_emit),
-      .o_ref_valid (ref_valid),
       .o_ref       (ref_step),
       .o_ref_cfg   (ref_cfg)
   );
@@ -165,7 +163,6 @@ module blr_top
       .i_rst_n     (i_rst_n),
       .i_adc_valid (i_adc_valid),
       .i_adc_data  (i_adc_data),
-      .i_ref_valid (ref_valid),
       .i_ref       (ref_step),
       .i_ref_cfg   (ref_cfg),
       .o_chip_valid(chip_valid),
@@ -196,6 +193,7 @@ module blr_top
       .i_release    (release_valid),
       .i_release_set(release_set),
       .o_overrun    (overrun),
+      .o_gap        (gap),
       .o_idle       (accum_idle)
   );
 
@@ -351,6 +349,7 @@ module blr_top
       .i_ev_bus_error(ev_bus_error),
       .i_ev_drop     (ev_drop),
       .i_ev_overrun  (overrun),
+      .i_ev_gap      (gap),
       .i_clip_event  (clip_event),
       .o_ring_rd     (ring_rd),
       .i_ring_wr     (ring_wr),

@@ -11,6 +11,7 @@
 #define BLR_REG_DROPS 0x010u
 #define BLR_REG_OVERRUNS 0x014u
 #define BLR_REG_BUS_ERRORS 0x018u
+#define BLR_REG_GAPS 0x01Cu
 #define BLR_REG_CLIP(b) (0x020u + 4u * (b))
 #define BLR_REG_IRQ_STATUS 0x040u
 #define BLR_REG_IRQ_ENABLE 0x044u
@@ -49,6 +50,7 @@
 #define BLR_STATUS_PENDING (1u << 2)
 #define BLR_STATUS_REJECT (1u << 3)
 #define BLR_STATUS_RUNNING (1u << 4)
+#define BLR_STATUS_GAP (1u << 5)
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define BLR_IRQ_FRAME (1u << 0)
@@ -57,7 +59,8 @@
 #define BLR_IRQ_OVERRUN (1u << 3)
 #define BLR_IRQ_REJECT (1u << 4)
 #define BLR_IRQ_IDLE (1u << 5)
-#define BLR_IRQ_MASK 0x0000003Fu
+#define BLR_IRQ_GAP (1u << 6)
+#define BLR_IRQ_MASK 0x0000007Fu
 
 /* Staged fields */
 #define BLR_CFG_MODE_M_SHIFT 0
