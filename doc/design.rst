@@ -2,7 +2,7 @@ Bichir-LRP design
 =================
 
 The block is a chain of eight units on one clock. The sequencer times the
-code on valid samples, the ingest unit delays and integrates the receiver
+code in clock cycles, the ingest unit delays and integrates the receiver
 samples, and the accumulator adds one chip per beam per cycle into a bank set.
 When a frame is complete its set passes to the transform unit, which runs the
 fast M-sequence transform one beam at a time and reads the result out in lag
@@ -33,11 +33,11 @@ Units
    * - Unit
      - Job
    * - ``blr_seq``
-     - code LFSR and alignment pattern, emitter bits, frame and guard timing on the emitter side and on the reference side ``DMAX`` samples later, frame numbers
+     - code LFSR and alignment pattern, emitter bits, frame and guard timing on the emitter side and on the reference side, frame numbers
    * - ``blr_ingest``
-     - ADC input register, per-beam delay line of ``DMAX - DELAY[b]`` samples, clip counting, integrate-and-dump, raw capture
+     - ADC input register, per-beam delay line of samples and valid bits, clip counting, gap detection, integrate-and-dump, raw capture
    * - ``blr_accum``
-     - read-modify-write of one chip per beam per cycle, set ownership, overruns, frame handoff
+     - read-modify-write of one chip per beam per cycle, set ownership, overruns, discard of incomplete frames, frame handoff
    * - ``blr_banks``
      - two sets of eight beam banks of eight 512 x 40 lanes, port switching by owner
    * - ``blr_ram_1r1w``
@@ -58,14 +58,40 @@ Units
 Sample path timing
 ------------------
 
-The cycle in which sample ``j`` is at the pins with ``i_adc_valid`` high is
-``t_j``. The sequencer presents the reference step for sample ``j`` on
-``o_ref_valid``/``o_ref`` in cycle ``t_j + REF_LAT`` (``REF_LAT`` = 2). The
-step carries the chip that the emitter sent at sample ``j - DMAX``. The ingest
-unit presents the delayed sample ``j - (DMAX - DELAY[b])`` of every beam in
-the same cycle, so the two meet without further alignment. ``o_emit`` is
-updated on the edge that takes sample ``j`` with the chip bit of sample
-``j + 1``.
+The emitter and the reference side step in every cycle while the block runs,
+whatever ``i_adc_valid`` does. Emitter cycle ``e`` is the cycle in which
+``o_emit`` carries a chip. The first guard cycle is the cycle after the one in
+which ``blr_seq`` takes the pending copy from idle (``o_pend_take``).
+
+The reference side forms the step of emitter cycle ``e`` in cycle ``e + DMAX -
+1`` and presents it on ``o_ref`` ``REF_LAT`` = 2 cycles later. The ingest unit
+registers it once more, so the step is integrated in cycle ``e + DMAX + 2``.
+The sample and valid bit of beam ``b`` from cycle ``t`` pass the input
+register and the line write register, spend ``DMAX - 1 - DELAY[b]`` cycles in
+the delay line and leave through its read register in cycle ``t + DMAX + 2 -
+DELAY[b]``. The step of emitter cycle ``e`` therefore meets the sample of
+cycle ``e + DELAY[b]`` on every beam, which is the receive rule of the
+specification. The delay line is read with the DELAY of the step's own frame,
+so a new DELAY applies from the first step of its frame, and a cycle covered
+by two frames is read twice.
+
+.. list-table:: Cycle of each event, from the frame's last emitter cycle ``E``
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - last sample of beam ``b`` in the frame's window, at the pins
+     - ``E + DELAY[b]``
+   * - last step formed on the reference side
+     - ``E + 63``
+   * - last step integrated in ``blr_ingest``
+     - ``E + 66``
+   * - last chip item (``frame_last``) on ``o_chip``
+     - ``E + 67``
+   * - last write of the frame retired, ``o_gap`` of an incomplete frame
+     - ``E + 72``
+   * - GAPS, STATUS.GAP and IRQ_STATUS.GAP read back changed
+     - ``E + 73``
 
 The reference step carries:
 
@@ -75,11 +101,11 @@ The reference step carries:
    * - Field
      - Meaning
    * - ``accum``
-     - the sample belongs to an accumulated period of a frame
+     - the step belongs to an accumulated period of a frame
    * - ``frame_first``, ``frame_last``
-     - first and last sample of a frame
+     - first and last step of a frame
    * - ``chip_last``
-     - last sample of its chip, the dump point
+     - last step of its chip, the dump point
    * - ``period_first``
      - the chip belongs to the first period of the frame (write, not add)
    * - ``state``
@@ -92,11 +118,36 @@ for the whole frame.
 The ingest unit emits one ``blr_chip_t`` per chip of an accumulated frame
 (``store`` set), with ``addr`` the chip's state and ``value`` the sum of its
 ``D`` delayed samples per beam. In a diagnostic frame it emits one item per
-sample for the first 4,096 samples with ``addr`` the sample index and the raw
-12-bit value. It always emits a last item with ``frame_last`` set, with
-``store`` clear where that item is not to be written. ``o_chip_cfg`` is the
-frame's configuration, latched at the frame's first step, and ``o_clip_count``
-the frame's per-beam clip counts, valid with the ``frame_last`` item.
+step for the first 4,096 steps with ``addr`` the step index and the raw 12-bit
+value. It always emits a last item with ``frame_last`` set, with ``store``
+clear where that item is not to be written. ``o_chip_cfg`` is the frame's
+configuration, latched at the frame's first step, and ``o_clip_count`` the
+frame's per-beam clip counts, valid with the ``frame_last`` item.
+
+Incomplete frames
+-----------------
+
+The valid bit of every cycle travels through the delay line beside its
+sample, so each step sees, for every beam, whether the sample of its window
+cycle was taken. The ingest unit ORs the missing valid bits of all beams over
+the steps of a frame and sets ``gap`` on the frame's ``frame_last`` item. The
+data of a cycle without valid is zeroed at the input register. It still
+enters the chip sums, which do no harm because the frame is discarded, and it
+is never counted as clipped.
+
+The accumulator stores an incomplete frame like any other, so its set stays
+owned until the last write has retired. The ``gap`` flag follows the last
+item down the read-modify-write pipeline. When it reaches the write stage, the
+set goes straight back to free instead of waiting for the handoff, and
+``o_gap`` pulses for one cycle. The frame is never offered on
+``o_frame_valid``, so it claims no ring entry and the frame number that the
+sequencer gave it stays unused. ``blr_csr`` increments GAPS, sets STATUS.GAP
+and sets IRQ_STATUS.GAP from the same pulse. An overrun frame is not stored,
+never reaches the write stage and raises no ``o_gap``.
+
+After GO is cleared the emitter stops at the end of its frame, and the
+reference side runs on until the frame's last step, so the ``o_gap`` of a
+last frame falls before the accumulator reports idle and before IDLE is set.
 
 Banks and lanes
 ---------------
@@ -132,7 +183,8 @@ are all ready (``frame_fire``). In that cycle the DMA decides the claim from
 its registered ring-full flag ``o_frame_drop``. The transform unit, post and
 DMA latch the frame on ``frame_fire``.
 
-For a dropped frame the transform unit releases the set in the next cycle.
+An incomplete frame never reaches this handoff (see Incomplete frames). For
+a dropped frame the transform unit releases the set in the next cycle.
 Otherwise each beam bank goes through transform, window pass, full pass and
 output pass, and the set is released (``o_release``, ``o_release_set``) when
 the output pass of beam 7 has read its last word. The set then returns to the
@@ -185,19 +237,24 @@ Implementation notes
 --------------------
 
 The sequencer does not keep a 64-deep history of the emitter. Its reference
-side replays each frame with its own counters, started ``DMAX`` samples after
-the emitter side from a one-deep handoff. This works because every frame and
-guard is at least 127 samples long, and an assertion checks it.
+side replays each frame with its own counters, started ``DMAX - 1`` cycles
+after the emitter side from a one-deep handoff. This works because every frame
+and guard is at least 127 cycles long, and an assertion checks it. Guards are
+not replayed.
 
-Each ingest delay line is a 64 x 12 RAM behind ``blr_ram_1r1w`` (768 bits,
-which the wrapper builds from flops). Its read address is the write address
-plus ``DELAY[b] + 1``, taken from the reference-side configuration of the
-step, so a new DELAY applies from the first sample of its frame. The reference
-side starts each frame ``DMAX - 1`` samples after the emitter, so a sample
-spends ``DMAX - 1 - DELAY[b]`` samples in the line. At ``DELAY[b] = 63`` that
-is the word written in the same cycle, which a RAM cannot return, so the read
-is skipped and the sample is taken from a registered copy of the write data.
-No word is read and written in one cycle.
+Each ingest delay line is a 64 x 13 RAM behind ``blr_ram_1r1w`` (832 bits,
+which the wrapper builds from flops), holding the 12-bit sample with its valid
+bit. The valid bit is kept in the line rather than in a separate shift path so
+that a sample and its valid bit cannot drift apart, and so that a DELAY change
+moves both with one address. The line is written in every cycle. Its read
+address is the write address plus ``DELAY[b] + 1``, from the reference-side
+configuration of the step. At ``DELAY[b] = 63`` the word would be read in the
+cycle it is written, which a RAM cannot return, so the read is skipped and the
+word is taken from a registered copy of the write data. No word is read and
+written in one cycle, and an assertion checks it. The line is not reset. At
+least ``DMAX`` cycles pass between reset and the first step of a frame
+(check, then guard), so every word has been written by then, and an
+assertion checks that as well.
 
 With ``BLR_ASAP7_MACROS`` defined, the RAM wrapper builds a 512 x 40 lane from
 four 128 x 64 register-file macros. Only the addressed macro row is read, and
@@ -235,23 +292,25 @@ Unit ports
 
 Every unit also has ``i_clk`` and ``i_rst_n``. Widths are the package's.
 
-``blr_seq``: ``i_adc_valid``; ``i_run``, ``i_pend_valid``, ``i_pend``
+``blr_seq``: ``i_run``, ``i_pend_valid``, ``i_pend``
 (``blr_frame_cfg_t``, frame number ignored), ``o_pend_take`` (one-cycle pulse
 when the pending copy becomes active); ``o_running`` (guard or frame on the
-emitter or reference side); ``o_emit[7:0]``; ``o_ref_valid``, ``o_ref``
-(``blr_ref_t``), ``o_ref_cfg`` (``blr_frame_cfg_t``).
+emitter or reference side); ``o_emit[7:0]``; ``o_ref`` (``blr_ref_t``, one
+step per cycle), ``o_ref_cfg`` (``blr_frame_cfg_t``).
 
 ``blr_ingest``: ``i_adc_valid``, ``i_adc_data`` (``[7:0][11:0]``);
-``i_ref_valid``, ``i_ref``, ``i_ref_cfg``; ``o_chip_valid``, ``o_chip``
-(``blr_chip_t``), ``o_chip_cfg``, ``o_clip_count`` (``[7:0][27:0]``);
-``o_clip_event[7:0]`` (one pulse per clipped accumulated sample).
+``i_ref``, ``i_ref_cfg``; ``o_chip_valid``, ``o_chip`` (``blr_chip_t``, with
+``gap`` on the last item of an incomplete frame), ``o_chip_cfg``,
+``o_clip_count`` (``[7:0][27:0]``); ``o_clip_event[7:0]`` (one pulse per
+clipped valid sample in a frame's window).
 
 ``blr_accum``: ``i_chip_valid``, ``i_chip``, ``i_chip_cfg``,
 ``i_clip_count``; bank port ``o_acc_set``, ``o_acc_rd_en``,
 ``o_acc_rd_addr[11:0]``, ``i_acc_rd_data[7:0][39:0]``, ``o_acc_wr_en``,
 ``o_acc_wr_addr[11:0]``, ``o_acc_wr_data[7:0][39:0]``; ``o_set_chain[1:0]``;
 ``o_frame_valid``, ``o_frame`` (``blr_frame_t``), ``i_frame_ready``;
-``i_release``, ``i_release_set``; ``o_overrun``; ``o_idle``.
+``i_release``, ``i_release_set``; ``o_overrun``; ``o_gap`` (one-cycle pulse
+when an incomplete frame is discarded); ``o_idle``.
 
 ``blr_banks``: ``i_set_chain[1:0]``; the accumulator port above (inputs and
 ``o_acc_rd_data``); ``i_chain_set``; transform port ``i_xf_active``,
@@ -282,7 +341,7 @@ progress and no response owed); the AXI4 master ports of the top.
 the top; ``o_run``, ``o_pend_valid``, ``o_pend``, ``i_pend_take``,
 ``i_seq_running``; ``i_chain_idle`` (accumulator, transform, post and DMA all
 idle); ``i_ev_frame``, ``i_ev_bus_error``, ``i_ev_drop``, ``i_ev_overrun``,
-``i_clip_event[7:0]``; ``o_ring_rd[4:0]``, ``i_ring_wr[4:0]``; ``o_irq``.
+``i_ev_gap``, ``i_clip_event[7:0]``; ``o_ring_rd[4:0]``, ``i_ring_wr[4:0]``; ``o_irq``.
 
 Budgets
 -------
@@ -307,4 +366,4 @@ Budgets
    * - Bank RAM
      - 2 x 8 x 8 lanes of 512 x 40 bits, 2.62 Mbit
    * - Delay lines
-     - 8 x 64 x 12 bits
+     - 8 x 64 x 13 bits, sample and valid
