@@ -252,6 +252,80 @@ def frame_samples_from_stream(cfg, adc, frame_start):
     return out
 
 
+# Receive windows and incomplete frames, all in clock cycles
+GAP_REPORT_CYCLES = 100
+
+
+def receive_windows(cfg, frame_start):
+    # [first, end) cycle of every beam's window, frame_start being the frame's first emitter cycle
+    return [(frame_start + delay, frame_start + delay + cfg.frame_len) for delay in cfg.delay]
+
+
+def windows_close(cfg, frame_start):
+    # First cycle after the windows of every beam
+    return frame_start + cfg.frame_len + max(cfg.delay)
+
+
+def gap_cycles(cfg, frame_start, valid):
+    # Cycles without valid in the frame's windows, per beam
+    out = []
+    for first, end in receive_windows(cfg, frame_start):
+        if end > len(valid):
+            raise ValueError(f"valid known up to cycle {len(valid)}, window ends at {end}")
+        out.append([first + int(index) for index in np.flatnonzero(np.asarray(valid[first:end]) == 0)])
+    return out
+
+
+def frame_complete(cfg, frame_start, valid):
+    return not any(gap_cycles(cfg, frame_start, valid))
+
+
+def frame_clip_counts(cfg, frame_start, adc, valid):
+    # Valid samples at 0 or 4095 in the frame's window of every beam
+    counts = []
+    for beam, (first, end) in enumerate(receive_windows(cfg, frame_start)):
+        values = np.asarray(adc[beam][first:end], dtype=np.int64)
+        taken = np.asarray(valid[first:end]) != 0
+        counts.append(int(np.count_nonzero(taken & ((values == 0) | (values == ADC_MAX)))))
+    return counts
+
+
+@dataclass
+class FrameOutcome:
+    number: int
+    start: int
+    cfg: FrameConfig
+    complete: bool
+    clips: list
+    gaps: list
+    # The discard is counted in one cycle from closes to deadline, both included
+    closes: int
+    deadline: int
+
+
+def frame_outcomes(frames, adc, valid):
+    """Outcome of every frame timed, frames being (number, first emitter cycle, configuration)."""
+    out = []
+    for number, start, cfg in frames:
+        gaps = gap_cycles(cfg, start, valid)
+        out.append(FrameOutcome(
+            number=number,
+            start=start,
+            cfg=cfg,
+            complete=not any(gaps),
+            clips=frame_clip_counts(cfg, start, adc, valid),
+            gaps=gaps,
+            closes=windows_close(cfg, start),
+            deadline=start + cfg.frame_len - 1 + GAP_REPORT_CYCLES,
+        ))
+    return out
+
+
+def clip_totals(outcomes):
+    # CLIP[b] over the frames given: a sample in two windows counts in both
+    return [sum(outcome.clips[beam] for outcome in outcomes) for beam in range(NUM_BEAMS)]
+
+
 def chip_sums(cfg, samples, kind="auto"):
     """x[b][k] for every beam given.
 

@@ -532,3 +532,114 @@ def test_diag_record():
     assert bm.decode_diag_word(last) == [raw[1][3172], raw[1][3173], raw[1][3174], 0]
     assert record[0x80 + 0x80 * 3] == (3 << 24) | (1 << 32)
     assert all(record[0x80 + 0x80 * 3 + 8 * i] == 0 for i in range(1, 16))
+
+
+def timeline_config(delay):
+    cfg = bm.FrameConfig(m=7, poly=0x83, periods=2, bg_lo=64, bg_hi=126, delay=list(delay))
+    return cfg
+
+
+def test_windows_follow_each_beam_delay():
+    cfg = timeline_config([0, 5, 9, 17, 30, 41, 50, 63])
+    start = 100
+    length = cfg.frame_len
+    valid = np.ones(start + length + 200, dtype=np.uint8)
+    assert bm.receive_windows(cfg, start)[7] == (start + 63, start + 63 + length)
+    assert bm.windows_close(cfg, start) == start + length + 63
+    # First and last cycle of a window, and the cycles just outside
+    cases = [(start, False), (start - 1, True), (start + length + 62, False), (start + length + 63, True),
+             (start + 62, False)]
+    for cycle, complete in cases:
+        trial = valid.copy()
+        trial[cycle] = 0
+        assert bm.frame_complete(cfg, start, trial) == complete, cycle
+    trial = valid.copy()
+    trial[start + length + 20] = 0
+    gaps = bm.gap_cycles(cfg, start, trial)
+    assert [bool(beam) for beam in gaps] == [False, False, False, False, True, True, True, True]
+
+
+def test_gap_in_two_windows():
+    cfg = timeline_config([0] * 7 + [63])
+    start, length = 50, cfg.frame_len
+    boundary = start + length
+    valid = np.ones(start + 3 * length + 200, dtype=np.uint8)
+    valid[boundary + 10] = 0
+    frames = [(0, start, cfg), (1, boundary, cfg), (2, boundary + length, cfg)]
+    adc = np.zeros((bm.NUM_BEAMS, len(valid)), dtype=np.int64)
+    outcomes = bm.frame_outcomes(frames, adc, valid)
+    assert [outcome.complete for outcome in outcomes] == [False, False, True]
+    # Past the windows of the earlier frame only the later one is hit
+    valid[boundary + 10] = 1
+    valid[boundary + 63] = 0
+    outcomes = bm.frame_outcomes(frames, adc, valid)
+    assert [outcome.complete for outcome in outcomes] == [True, False, True]
+
+
+def test_delay_change_overlap_and_hole():
+    before = timeline_config([40] * 8)
+    after = timeline_config([10] * 8)
+    start, length = 0, before.frame_len
+    boundary = start + length
+    valid = np.ones(3 * length, dtype=np.uint8)
+    valid[boundary + 20] = 0
+    adc = np.zeros((bm.NUM_BEAMS, len(valid)), dtype=np.int64)
+    # From 40 to 10 cycles B + 10 to B + 39 lie in both windows
+    outcomes = bm.frame_outcomes([(0, start, before), (1, boundary, after)], adc, valid)
+    assert [outcome.complete for outcome in outcomes] == [False, False]
+    # From 10 to 40 they lie in neither
+    outcomes = bm.frame_outcomes([(0, start, after), (1, boundary, before)], adc, valid)
+    assert [outcome.complete for outcome in outcomes] == [True, True]
+
+
+def test_gap_in_guard():
+    old = timeline_config([0] * 7 + [63])
+    new = replace_cfg(old, m=8, poly=0x11D)
+    start = 0
+    boundary = start + old.frame_len
+    guard = bm.guard_periods(old.period_len, new.period_len) * new.period_len
+    valid = np.ones(boundary + guard + new.frame_len + 100, dtype=np.uint8)
+    adc = np.zeros((bm.NUM_BEAMS, len(valid)), dtype=np.int64)
+    frames = [(0, start, old), (1, boundary + guard, new)]
+    for cycle, want in ((boundary + 62, [False, True]), (boundary + 63, [True, True]),
+                        (boundary + guard - 1, [True, True])):
+        trial = valid.copy()
+        trial[cycle] = 0
+        assert [outcome.complete for outcome in bm.frame_outcomes(frames, adc, trial)] == want, cycle
+
+
+def replace_cfg(cfg, **changes):
+    from dataclasses import replace
+    return replace(cfg, delay=list(cfg.delay), **changes)
+
+
+def test_clip_counts_take_valid_samples_only():
+    before = timeline_config([40] + [0] * 7)
+    after = timeline_config([10] + [0] * 7)
+    length = before.frame_len
+    cycles = 2 * length + 100
+    rng = np.random.default_rng(3)
+    adc = rng.integers(1, 4095, (bm.NUM_BEAMS, cycles))
+    valid = np.ones(cycles, dtype=np.uint8)
+    # Junk at 0 and 4095 without valid is never counted
+    adc[:, 30:40] = 4095
+    valid[30:40] = 0
+    # A valid clipped sample of beam 0 in the overlap counts in both frames
+    adc[0, length + 20] = 0
+    adc[3, length + 20] = 4095
+    outcomes = bm.frame_outcomes([(0, 0, before), (1, length, after)], adc, valid)
+    assert outcomes[0].clips[0] == 1 and outcomes[1].clips[0] == 1
+    assert outcomes[0].clips[3] == 0 and outcomes[1].clips[3] == 1
+    assert outcomes[0].clips[1] == 0, "junk without valid counted"
+    assert not outcomes[0].complete and outcomes[1].complete
+    totals = bm.clip_totals(outcomes)
+    assert totals[0] == 2 and totals[3] == 1 and sum(totals) == 3
+
+
+def test_discard_deadline():
+    cfg = timeline_config([63] * 8)
+    outcome = bm.frame_outcomes([(4, 10, cfg)], np.zeros((8, 10 + cfg.frame_len + 63)),
+                                np.ones(10 + cfg.frame_len + 63, dtype=np.uint8))[0]
+    assert outcome.closes == 10 + cfg.frame_len + 63
+    assert outcome.deadline == 10 + cfg.frame_len - 1 + 100
+    assert outcome.closes <= outcome.deadline
