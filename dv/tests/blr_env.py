@@ -33,6 +33,7 @@ FRAMES = 0x00C
 DROPS = 0x010
 OVERRUNS = 0x014
 BUS_ERRORS = 0x018
+GAPS = 0x01C
 CLIP0 = 0x020
 IRQ_STATUS = 0x040
 IRQ_ENABLE = 0x044
@@ -57,6 +58,7 @@ ST_CHECK = 1 << 1
 ST_PENDING = 1 << 2
 ST_REJECT = 1 << 3
 ST_RUNNING = 1 << 4
+ST_GAP = 1 << 5
 
 IRQ_FRAME = 1 << 0
 IRQ_BUS_ERROR = 1 << 1
@@ -64,6 +66,8 @@ IRQ_DROP = 1 << 2
 IRQ_OVERRUN = 1 << 3
 IRQ_REJECT = 1 << 4
 IRQ_IDLE = 1 << 5
+IRQ_GAP = 1 << 6
+IRQ_ALL = 0x7F
 
 # Polynomials of galois.primitive_poly(2, m), checked against galois by the tests
 PRIMITIVE = {7: 0x83, 8: 0x11D, 9: 0x211, 10: 0x409, 11: 0x805, 12: 0x1053}
@@ -98,6 +102,15 @@ def small_config(m, chip_div=1, extra_periods=0, **kwargs):
 def random_pauses(rng, probability):
     while True:
         yield rng.random() < probability
+
+
+def junk_values(rng):
+    # Data of a cycle without valid: random, often at either end of the range
+    values = []
+    for _ in range(NUM_BEAMS):
+        pick = rng.random()
+        values.append(0 if pick < 0.2 else model.ADC_MAX if pick < 0.4 else rng.getrandbits(12))
+    return values
 
 
 class DelayedResponses:
@@ -175,9 +188,11 @@ class Run:
     n0: int = None
     nframes: int = None
     end: int = None
-    # (sample of the commit response, configuration) for changes without a guard
+    # (cycle of the commit response, configuration) for changes without a guard
     commits: list = field(default_factory=list)
     used: int = 0
+    # Frame (relative to the run) -> the one configuration it must carry
+    fixed: dict = field(default_factory=dict)
 
     @property
     def guard(self):
@@ -189,6 +204,8 @@ class Run:
     def candidates(self, rel, margin):
         # Configurations that may apply to frame rel (the check finishes within N + 8 cycles)
         start = self.frame_start(rel)
+        if rel in self.fixed:
+            return [(self.used, self.fixed[rel])]
         if not self.commits:
             return [(0, self.cfg)]
         sure = 0
@@ -203,7 +220,7 @@ class Run:
 
 
 class Bench:
-    def __init__(self, dut, seed=None):
+    def __init__(self, dut, seed=None, register_pauses=None):
         self.dut = dut
         self.log = logging.getLogger("cocotb.bench")
         self.log.setLevel(logging.INFO)
@@ -235,14 +252,25 @@ class Bench:
         self.manual_request = None
         self.manual_valid = {}
         self.axil_seen = []
+        self.axil_checks = False
         self._clear_history()
+        # Random BREADY and RREADY pauses on the register port, from BLR_REGISTER_PAUSES unless given
+        if register_pauses is None:
+            register_pauses = float(os.environ.get("BLR_REGISTER_PAUSES", "0"))
+        self.set_register_pauses(register_pauses)
         cocotb.start_soon(self._cycle_loop())
 
     # Set up
     def _clear_history(self):
+        # Everything below is indexed by the cycle since the reset was released
         self.n = 0
         self.emit = bytearray()
+        self.irq = bytearray()
         self.adc = np.zeros((NUM_BEAMS, 1 << 16), dtype=np.int16)
+        self.valid = np.zeros(1 << 16, dtype=np.uint8)
+        self.gap_ranges = collections.deque()
+        self._axil_last = None
+        self.axil_counts = collections.Counter()
         self.bursts = []
         self.w_beats = collections.deque()
         self.w_burst = 0
@@ -275,6 +303,26 @@ class Bench:
                 channel.clear_pause_generator()
                 channel.pause = False
         ram.b_channel.max_delay = b_delay
+
+    def set_register_pauses(self, probability):
+        """Pause BREADY and RREADY of the register port at random, and check
+        its responses every cycle while pauses are on."""
+        self.register_pauses = probability
+        for channel in (self.axil.write_if.b_channel, self.axil.read_if.r_channel):
+            if probability:
+                channel.set_pause_generator(random_pauses(self.rng, probability))
+            else:
+                channel.clear_pause_generator()
+                channel.pause = False
+        if probability:
+            self.axil_checks = True
+            self.log.info("register responses paused with probability %.2f", probability)
+
+    def add_gap(self, first, length=1):
+        """Hold i_adc_valid low in cycles first to first + length - 1."""
+        assert first > self.n, f"gap at cycle {first} planned in cycle {self.n}, too late"
+        ranges = sorted(list(self.gap_ranges) + [(first, first + length)])
+        self.gap_ranges = collections.deque(ranges)
 
     async def reset(self, cycles=8):
         self.reset_left = cycles
@@ -311,6 +359,8 @@ class Bench:
                     self.manual_axil = "arm"
             else:
                 self._monitor_axi()
+                if self.axil_checks:
+                    self._monitor_axil()
                 if self.manual_axil is not None:
                     self._drive_manual_axil()
 
@@ -322,19 +372,31 @@ class Bench:
             if emit not in (0, 0xFF):
                 self.error(f"o_emit bits differ ({emit:#04x}) at cycle {self.cycle}")
 
-            valid = self.gap_prob == 0.0 or self.rng.random() >= self.gap_prob
+            # Every cycle counts: the emitter and the light do not pause in a gap
+            n = self.n
+            self.emit.append(1 if emit else 0)
+            self.irq.append(int(dut.o_irq.value))
+            if n == len(self.valid):
+                self.adc = np.concatenate([self.adc, np.zeros_like(self.adc)], axis=1)
+                self.valid = np.concatenate([self.valid, np.zeros_like(self.valid)])
+            if emit and self.runs and self.runs[-1].n0 is None:
+                self._locate_guard(self.runs[-1], n)
+            ranges = self.gap_ranges
+            while ranges and ranges[0][1] <= n:
+                ranges.popleft()
+            valid = not (ranges and ranges[0][0] <= n)
+            if valid and self.gap_prob:
+                valid = self.rng.random() >= self.gap_prob
             if valid:
-                n = self.n
-                self.emit.append(1 if emit else 0)
-                if n == len(self.adc[0]):
-                    self.adc = np.concatenate([self.adc, np.zeros_like(self.adc)], axis=1)
-                if emit and self.runs and self.runs[-1].n0 is None:
-                    self._locate_guard(self.runs[-1], n)
                 values, packed = self.scene.sample(n, self.emit)
-                self.adc[:, n] = values
-                dut.i_adc_data.value = packed
-                self.n = n + 1
+            else:
+                values = junk_values(self.rng)
+                packed = sum(value << (12 * beam) for beam, value in enumerate(values))
+            self.adc[:, n] = values
+            self.valid[n] = int(valid)
+            dut.i_adc_data.value = packed
             dut.i_adc_valid.value = int(valid)
+            self.n = n + 1
 
     def _check_reset_outputs(self):
         dut = self.dut
@@ -404,6 +466,39 @@ class Bench:
                 burst.resp = int(dut.m_axi_bresp.value)
                 self.b_burst += 1
 
+    def _monitor_axil(self):
+        # Register port: held responses stay stable, one response per accepted transfer
+        dut = self.dut
+        seen = {}
+        for name in ("awvalid", "awready", "wvalid", "wready", "bvalid", "bready", "arvalid", "arready",
+                     "rvalid", "rready"):
+            seen[name] = int(getattr(dut, f"s_axil_{name}").value)
+        if seen["bvalid"]:
+            seen["bresp"] = int(dut.s_axil_bresp.value)
+        if seen["rvalid"]:
+            seen["rdata"] = int(dut.s_axil_rdata.value)
+            seen["rresp"] = int(dut.s_axil_rresp.value)
+        last = self._axil_last
+        if last is not None:
+            if last["bvalid"] and not last["bready"]:
+                if not seen["bvalid"] or seen["bresp"] != last["bresp"]:
+                    self.error(f"write response not held at cycle {self.n}")
+            if last["rvalid"] and not last["rready"]:
+                if not seen["rvalid"] or (seen["rdata"], seen["rresp"]) != (last["rdata"], last["rresp"]):
+                    self.error(f"read response not held at cycle {self.n}: "
+                               f"{last.get('rdata', 0):#x} then {seen.get('rdata', 0):#x}")
+        counts = self.axil_counts
+        for channel in ("aw", "w", "b", "ar", "r"):
+            if seen[f"{channel}valid"] and seen[f"{channel}ready"]:
+                counts[channel] += 1
+        if seen["arvalid"] and seen["arready"] and seen["rvalid"] and not (seen["rready"]):
+            self.error(f"read accepted at cycle {self.n} while a read response waits")
+        if counts["b"] > min(counts["aw"], counts["w"]):
+            self.error(f"write response at cycle {self.n} without an accepted write")
+        if counts["r"] > counts["ar"]:
+            self.error(f"read response at cycle {self.n} without an accepted read")
+        self._axil_last = seen
+
     # Register access driven by hand in the first cycles after a reset
     def _drive_manual_axil(self):
         dut = self.dut
@@ -451,7 +546,7 @@ class Bench:
         bits = model.emitter_chip_bits(run.cfg, run.cfg.n)
         first = bits.index(1)
         run.n0 = n - first * run.cfg.chip_div
-        self.log.info("guard starts at sample %d (first one at %d)", run.n0, n)
+        self.log.info("guard starts at cycle %d (first one at %d)", run.n0, n)
         self.scene.guard_found(run)
 
     def expected_emitter(self, run, frames):
@@ -472,18 +567,18 @@ class Bench:
             # Stopped at once: the emitter follows the code up to its last one, before the cut
             ones = np.flatnonzero(np.frombuffer(bytes(self.emit[run.n0:upto]), dtype=np.uint8))
             end = run.n0 + int(ones[-1]) + 1 if len(ones) else run.n0
-            assert end <= cut, f"emitter still high at sample {end - 1}, after the stop at {cut}"
+            assert end <= cut, f"emitter still high at cycle {end - 1}, after the stop at {cut}"
         span = min(end, upto) - run.n0
         seen = np.frombuffer(bytes(self.emit[run.n0:run.n0 + span]), dtype=np.uint8)
         want = np.asarray(expected[:span], dtype=np.uint8)
         bad = np.flatnonzero(seen != want)
-        assert len(bad) == 0, (f"emitter differs from the code at sample {run.n0 + int(bad[0])} "
+        assert len(bad) == 0, (f"emitter differs from the code at cycle {run.n0 + int(bad[0])} "
                                f"(guard start {run.n0}), seen {int(seen[bad[0]])}")
         if stopped:
-            assert end <= upto, f"idle before the emitter finished its last frame (sample {upto}, end {end})"
+            assert end <= upto, f"idle before the emitter finished its last frame (cycle {upto}, end {end})"
             run.end = end
             after = np.frombuffer(bytes(self.emit[end:upto]), dtype=np.uint8)
-            assert not after.any(), f"emitter high at sample {end + int(np.flatnonzero(after)[0])} after the stop"
+            assert not after.any(), f"emitter high at cycle {end + int(np.flatnonzero(after)[0])} after the stop"
         index = self.runs.index(run)
         before_start = self.runs[index - 1].end if index > 0 and self.runs[index - 1].end is not None else 0
         idle = np.frombuffer(bytes(self.emit[before_start:run.n0]), dtype=np.uint8)
@@ -497,6 +592,12 @@ class Bench:
             blr_refs.check_code_period(chips, cfg.m, cfg.poly, cfg.phase)
         return span
 
+    def frame_outcomes(self, run, frames=None):
+        """Model outcome of the frames that run timed: complete or not, clip counts."""
+        count = run.nframes if frames is None else frames
+        items = [(run.first_frame + rel, run.frame_start(rel), run.fixed.get(rel, run.cfg)) for rel in range(count)]
+        return model.frame_outcomes(items, self.adc[:, :self.n], self.valid[:self.n])
+
     def finish_run(self, run):
         # Frames timed, from the last emitter one of the run
         cfg = run.cfg
@@ -504,7 +605,7 @@ class Bench:
         ones = np.flatnonzero(tail)
         last = run.n0 + int(ones[-1]) if len(ones) else run.n0
         run.nframes = max(0, -(-(last + 1 - run.frame_start(0)) // cfg.frame_len))
-        self.log.info("run from sample %d timed %d frames", run.n0, run.nframes)
+        self.log.info("run from cycle %d timed %d frames", run.n0, run.nframes)
         return run.nframes
 
     # Registers
@@ -602,6 +703,9 @@ class Bench:
     def expected_record(self, cfg, frame_start, frame_num, error=False):
         assert frame_start + max(cfg.delay) + cfg.frame_len <= self.n, (
             f"entry of frame {frame_num} arrived before its samples were driven")
+        assert model.frame_complete(cfg, frame_start, self.valid), (
+            f"frame {frame_num} was written, but its windows hold cycles without valid: "
+            f"{[gaps[:3] for gaps in model.gap_cycles(cfg, frame_start, self.valid)]}")
         samples = model.frame_samples_from_stream(cfg, self.adc, frame_start)
         clips = model.clip_counts(cfg, samples, "frame")
         if cfg.diag:
@@ -675,7 +779,7 @@ class Bench:
     def dump_failure(self, name, cfg, frame_start, frame_num, raw):
         # Keep what a failing entry was checked against, for offline analysis
         path = os.path.abspath(f"fail_{name}.npz")
-        np.savez_compressed(path, adc=self.adc[:, :self.n], emit=np.frombuffer(bytes(self.emit), dtype=np.uint8),
+        np.savez_compressed(path, adc=self.adc[:, :self.n], valid=self.valid[:self.n], emit=np.frombuffer(bytes(self.emit), dtype=np.uint8),
                             entry=np.frombuffer(raw, dtype=np.uint8), frame_start=frame_start, frame_num=frame_num,
                             cfg=repr(cfg), runs=repr(self.runs))
         self.log.error("failing entry saved in %s", path)

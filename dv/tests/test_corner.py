@@ -124,13 +124,8 @@ class ClipScene(LoopbackScene):
 
 
 def stream_clip_counts(bench, run, frames):
-    # Clipped samples that the receive rule assigns to each frame, per beam
-    total = [0] * NUM_BEAMS
-    for rel in range(frames):
-        samples = model.frame_samples_from_stream(run.cfg, bench.adc, run.frame_start(rel))
-        for beam, count in enumerate(model.clip_counts(run.cfg, samples, "frame")):
-            total[beam] += count
-    return total
+    # Valid clipped samples that the receive rule assigns to each frame, per beam
+    return model.clip_totals(bench.frame_outcomes(run, frames))
 
 
 # Tests

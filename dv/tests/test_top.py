@@ -11,17 +11,17 @@ import cocotb
 import blr_env
 import blr_model as model
 from blr_env import (
-    CFG_MODE, CFG_PERIODS, CFG_PHASE, CFG_POLY, CLIP0, CTRL, CTRL_DIAG, DELAY0, DROPS, ECHO_K, FRAMES,
-    ID, IRQ_DROP, IRQ_ENABLE, IRQ_FRAME, IRQ_IDLE, IRQ_REJECT, IRQ_STATUS, NUM_BEAMS, OVERRUNS, PRIMITIVE,
-    RING_BASE, RING_RD, RING_STRIDE, RING_WR, ST_BUSY, ST_CHECK, ST_REJECT, STATUS, WIN, BUS_ERRORS,
-    Bench, LoopbackScene, PeriodicScene, min_periods, small_config,
+    CFG_MODE, CFG_PERIODS, CFG_PHASE, CFG_POLY, CLIP0, CTRL, CTRL_DIAG, DELAY0, DROPS, ECHO_K, FRAMES, GAPS,
+    ID, IRQ_ALL, IRQ_DROP, IRQ_ENABLE, IRQ_FRAME, IRQ_GAP, IRQ_IDLE, IRQ_REJECT, IRQ_STATUS, NUM_BEAMS,
+    OVERRUNS, PRIMITIVE, RING_BASE, RING_RD, RING_STRIDE, RING_WR, ST_BUSY, ST_CHECK, ST_GAP, ST_REJECT,
+    STATUS, WIN, BUS_ERRORS, Bench, LoopbackScene, PeriodicScene, min_periods, small_config,
 )
 
 MANT_MAX = (1 << 31) - 1
 
 
-async def setup(dut, cycles):
-    bench = Bench(dut)
+async def setup(dut, cycles, **options):
+    bench = Bench(dut, **options)
     bench.start_watchdog(cycles)
     await bench.reset()
     await bench.read_id_options()
@@ -126,11 +126,99 @@ async def stop_and_check(bench, run):
     return rest
 
 
-async def check_counters(bench, frames, drops=0, overruns=0):
+async def check_counters(bench, frames, drops=0, overruns=0, gaps=0):
     assert await bench.read(FRAMES) == frames, "FRAMES count"
     assert await bench.read(DROPS) == drops, "DROPS count"
     assert await bench.read(OVERRUNS) == overruns, "OVERRUNS count"
     assert await bench.read(BUS_ERRORS) == 0, "BUS_ERRORS count"
+    assert await bench.read(GAPS) == gaps, "GAPS count"
+
+
+async def read_clips(bench):
+    return [await bench.read(CLIP0 + 4 * beam) for beam in range(NUM_BEAMS)]
+
+
+async def run_until(bench, run, frames, margin=400):
+    """Check entries as they arrive until the emitter is in frame frames - 1, then clear GO there."""
+    got = []
+    while run.n0 is None or bench.n < run.frame_start(frames - 1) + margin:
+        await bench.cycles(64)
+        new = await bench.check_new_entries()
+        if new:
+            await bench.free_entries()
+        got += new
+    assert bench.n < run.frame_start(frames) - margin, f"stop missed frame {frames - 1}"
+    return got
+
+
+async def stop_watching(bench, run):
+    """Clear GO and read STATUS until the block is idle. Returns the entries
+    that arrived and the first STATUS read with BUSY clear."""
+    await bench.write(IRQ_STATUS, IRQ_IDLE)
+    await bench.write_ctrl(go=0)
+    reads = 0
+    while True:
+        status = await bench.read(STATUS)
+        reads += 1
+        if not status & ST_BUSY:
+            break
+        assert reads < 200_000, "block never went idle"
+    assert await bench.read(IRQ_STATUS) & IRQ_IDLE, "IDLE not set when STATUS.BUSY cleared"
+    bench.finish_run(run)
+    bench.check_emitter(run, stopped=True)
+    got = await bench.check_new_entries()
+    await bench.free_entries()
+    return got, status
+
+
+def first_rise(bench, begin):
+    # First cycle from begin on in which o_irq is high
+    seen = np.frombuffer(bytes(bench.irq[begin:]), dtype=np.uint8)
+    high = np.flatnonzero(seen)
+    return begin + int(high[0]) if len(high) else None
+
+
+async def check_discards(bench, runs, got, clips_before=None, gaps_before=0, irq_from=None):
+    """Every frame timed against the model: complete frames written and
+    exact, incomplete ones counted in GAPS with STATUS.GAP and IRQ_STATUS.GAP,
+    clip counts of valid samples in CLIP[b], RING_WR and FRAMES."""
+    outcomes = []
+    for run in runs:
+        outcomes += bench.frame_outcomes(run)
+    want = [outcome.number for outcome in outcomes if outcome.complete]
+    lost = [outcome.number for outcome in outcomes if not outcome.complete]
+    numbers = [item[0] for item in got]
+    assert numbers == want, f"frames {numbers} written, want {want} (incomplete {lost})"
+    gaps = await bench.read(GAPS)
+    assert gaps == gaps_before + len(lost), f"GAPS {gaps}, want {gaps_before + len(lost)} (incomplete {lost})"
+    status = await bench.read(STATUS)
+    irq = await bench.read(IRQ_STATUS)
+    assert bool(status & ST_GAP) == bool(gaps), f"STATUS {status:#x} with GAPS {gaps}"
+    if lost:
+        assert irq & IRQ_GAP, f"IRQ_STATUS {irq:#x} lacks GAP after {len(lost)} discards"
+    if irq_from is not None:
+        # The first discard is reported after its last window cycle, within the deadline
+        rise = first_rise(bench, irq_from)
+        if lost:
+            first = min((outcome for outcome in outcomes if not outcome.complete), key=lambda item: item.closes)
+            assert rise is not None, "o_irq never rose for GAP"
+            assert first.closes + 1 <= rise <= first.deadline + 2, (
+                f"discard of frame {first.number} seen at cycle {rise}, window closes at {first.closes}, "
+                f"deadline {first.deadline}")
+            bench.log.info("frame %d discarded: o_irq at cycle %d, %d cycles after its windows closed",
+                           first.number, rise, rise - first.closes)
+        else:
+            assert rise is None, f"o_irq rose at cycle {rise} with no incomplete frame"
+    wr = await bench.read(RING_WR)
+    assert wr == bench.ring_seen, f"RING_WR {wr}, {bench.ring_seen} entries checked"
+    if clips_before is not None:
+        totals = model.clip_totals(outcomes)
+        seen = await read_clips(bench)
+        for beam in range(NUM_BEAMS):
+            grown = (seen[beam] - clips_before[beam]) & 0xFFFFFFFF
+            assert grown == totals[beam], f"CLIP[{beam}] grew by {grown}, want {totals[beam]}"
+    bench.log.info("frames %s written, %s discarded, GAPS %d", numbers, lost, gaps)
+    return outcomes
 
 
 def echo_scene(cfg, rng, lags_per_beam=1, background=None, noise=0):
@@ -231,7 +319,7 @@ async def test_background(dut):
     assert await bench.read(IRQ_STATUS) == status, "writing zeros changed IRQ_STATUS"
     await bench.write(IRQ_STATUS, IRQ_FRAME)
     assert await bench.read(IRQ_STATUS) == status & ~IRQ_FRAME
-    await bench.write(IRQ_STATUS, 0x3F)
+    await bench.write(IRQ_STATUS, IRQ_ALL)
     assert await bench.read(IRQ_STATUS) == 0
     bench.assert_no_errors()
 
@@ -333,22 +421,41 @@ async def test_bus_stalls(dut):
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_adc_gaps(dut):
-    """Random gaps in i_adc_valid with noisy echoes: nothing advances in a gap."""
+    """Random gaps in i_adc_valid with noisy echoes: a frame whose windows
+    hold a gap is discarded and counted, every other frame is exact, and the
+    junk data of a gap reaches no record and no clip count."""
     bench = await setup(dut, 1_500_000)
-    bench.gap_prob = 0.3
+    await bench.write(IRQ_ENABLE, IRQ_GAP)
     rng = random.Random(bench.seed + 7)
     cfg = small_config(8, chip_div=2, delay=[rng.randint(0, 63) for _ in range(NUM_BEAMS)])
-    bench.scene, _ = echo_scene(cfg, rng, lags_per_beam=3, noise=40)
+    bench.scene, plan = echo_scene(cfg, rng, lags_per_beam=3, noise=40)
+    frames = 8
+    clips = await read_clips(bench)
     run = await bench.start(cfg)
-    got = await collect(bench, 3)
-    got += await stop_and_check(bench, run)
-    await check_counters(bench, len(got))
+    begin = bench.n
+    while run.n0 is None:
+        await bench.cycles(4)
+    # Bursts of gaps in about half of the frames, anywhere in the frame
+    hit = rng.sample(range(frames), frames // 2)
+    for rel in hit:
+        for _ in range(rng.randint(1, 3)):
+            bench.add_gap(run.frame_start(rel) + rng.randint(0, cfg.frame_len - 1), rng.randint(1, 20))
+    # Gaps in the guard before the first window have no effect
+    first = bench.n + 2
+    bench.add_gap(first, rng.randint(1, run.frame_start(0) + min(cfg.delay) - first))
+    got = await run_until(bench, run, frames)
+    more, _ = await stop_watching(bench, run)
+    got += more
+    outcomes = await check_discards(bench, [run], got, clips, irq_from=begin)
+    assert any(not outcome.complete for outcome in outcomes) and any(outcome.complete for outcome in outcomes)
+    await check_counters(bench, len(got), gaps=sum(not outcome.complete for outcome in outcomes))
     bench.assert_no_errors()
 
 
 RESET_VALUES = {
     CTRL: 0, STATUS: 0, FRAMES: 0, DROPS: 0, OVERRUNS: 0, BUS_ERRORS: 0, IRQ_STATUS: 0, IRQ_ENABLE: 0,
-    CFG_MODE: 12 | (1 << 8), CFG_PERIODS: 64, CFG_POLY: 0x1053, CFG_PHASE: 0, WIN: 3840 | (4094 << 16),
+    GAPS: 0, CFG_MODE: 12 | (1 << 8), CFG_PERIODS: 64, CFG_POLY: 0x1053, CFG_PHASE: 0,
+    WIN: 3840 | (4094 << 16),
     ECHO_K: 96, RING_BASE: 0, RING_STRIDE: 0x41000, RING_RD: 0, RING_WR: 0,
     **{CLIP0 + 4 * b: 0 for b in range(NUM_BEAMS)}, **{DELAY0 + 4 * b: 0 for b in range(NUM_BEAMS)},
 }
@@ -402,7 +509,7 @@ async def test_registers(dut):
     for addr, want in RESET_VALUES.items():
         seen = await bench.read(addr)
         assert seen == want, f"register {addr:#05x} resets to {seen:#x}, want {want:#x}"
-    for addr in (0x01C, 0x048, 0x07C, 0x0C8, 0x100, 0x800, 0xFFC):
+    for addr in (0x048, 0x07C, 0x0C8, 0x100, 0x800, 0xFFC):
         await bench.write(addr, 0xFFFFFFFF)
         assert await bench.read(addr) == 0, f"unmapped {addr:#05x} reads non-zero"
     await bench.write(ID, 0)
@@ -489,7 +596,7 @@ async def test_registers(dut):
         assert not await bench.read(IRQ_STATUS) & IRQ_REJECT, "an abandoned check still rejected"
     else:
         bench.log.warning("first check finished before the second commit, abandonment not observed")
-    await bench.write(IRQ_STATUS, 0x3F)
+    await bench.write(IRQ_STATUS, IRQ_ALL)
     bench.assert_no_errors()
 
 
@@ -514,7 +621,7 @@ async def test_go_stop(dut):
     assert await bench.read(IRQ_STATUS) & IRQ_REJECT, "no REJECT interrupt"
     assert not any(bench.emit), "emitter went high on a rejected start"
     bench.go = 0
-    await bench.write(IRQ_STATUS, 0x3F)
+    await bench.write(IRQ_STATUS, IRQ_ALL)
 
     # Stop in the middle of frame 1
     cfg = small_config(7, phase=rng.randint(0, 126))
@@ -534,14 +641,14 @@ async def test_go_stop(dut):
     idle_from = bench.n
     await bench.cycles(500)
     assert not any(bench.emit[idle_from:]), "emitter high while idle"
-    await bench.write(IRQ_STATUS, 0x3F)
+    await bench.write(IRQ_STATUS, IRQ_ALL)
 
     # Restart with the same configuration
     run = await bench.start(cfg)
     got = await collect(bench, 2)
     got += await stop_and_check(bench, run)
     assert [item[0] for item in got] == list(range(2, 2 + run.nframes)), "frame numbers after the restart"
-    await bench.write(IRQ_STATUS, 0x3F)
+    await bench.write(IRQ_STATUS, IRQ_ALL)
     frames = await bench.read(FRAMES)
 
     # Clearing GO during the guard stops at once and writes nothing
@@ -799,7 +906,7 @@ async def test_go_toggle(dut):
     run = await bench.start(cfg)
     while run.n0 is None or bench.n < run.frame_start(1) + cfg.frame_len // 3:
         await bench.cycles(32)
-    await bench.write(IRQ_STATUS, 0x3F)
+    await bench.write(IRQ_STATUS, IRQ_ALL)
     await bench.write_ctrl(go=0)
     second = replace(cfg, phase=rng.randint(0, 126), echo_k=rng.randint(16, 200))
     await bench.write_config(second)
