@@ -61,15 +61,18 @@ PERF_TESTS := target_rate full_window min_frame_m7 min_frame_m8 min_frame_m9 min
 CORNER_TESTS := echo_cases threshold_tie noise_threshold mid_frame_change change_to_shorter_code \
   clipped_period overrun reject_while_running diag_to_normal reset_during_transform \
   same_cycle_events
+TIMEBASE_TESTS := dr11_target window_edges guard_gaps delay_overlap valid_low_frames stop_gaps \
+  random_gaps gaps_write_race read_write_same_cycle response_backpressure boundary_writes ring_rd_claim
 
 # The longest runs come first so that make -j starts them early
 LONG_RUNS := perf-target_rate perf-full_window perf-min_frame_m11 perf-near_ties \
-  full-long_m12_frame fmt-random_mix
+  full-long_m12_frame time-random_gaps time-dr11_target fmt-random_mix
 RUN_NAMES := $(LONG_RUNS) $(filter-out $(LONG_RUNS), \
   unit-post unit-dma $(addprefix fmt-,$(FMT_TESTS)) \
   $(addprefix full-,$(TOP_TESTS)) \
   $(addprefix perf-,$(PERF_TESTS)) \
   $(addprefix corner-,$(CORNER_TESTS)) \
+  $(addprefix time-,$(TIMEBASE_TESTS)) \
   $(addprefix noecho-,$(OPTION_TESTS)) \
   $(addprefix norcorr-,$(OPTION_TESTS)))
 
@@ -116,6 +119,12 @@ $(RUNS)/perf-%/status:
 
 $(RUNS)/corner-%/status:
 	$(call run_group,$(RUNS)/corner-$*,blr_tb_top,test_corner,$(TOP_TB_F),$(PY_PATH),test_corner\.test_$*$$,$(PARAMS_full))
+
+$(RUNS)/time-%/status:
+	$(call run_group,$(RUNS)/time-$*,blr_tb_top,test_timebase,$(TOP_TB_F),$(PY_PATH),test_timebase\.test_$*$$,$(PARAMS_full))
+
+# The long top-level runs pause the register responses at random
+$(addprefix $(RUNS)/,$(addsuffix /status,$(filter-out fmt-%,$(LONG_RUNS)))): export BLR_REGISTER_PAUSES := 0.25
 
 TOP_TB_F := $(DV)/tb/tb.f
 

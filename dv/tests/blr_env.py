@@ -259,6 +259,7 @@ class Bench:
             register_pauses = float(os.environ.get("BLR_REGISTER_PAUSES", "0"))
         self.set_register_pauses(register_pauses)
         cocotb.start_soon(self._cycle_loop())
+        cocotb.start_soon(self._edge_loop())
 
     # Set up
     def _clear_history(self):
@@ -359,8 +360,6 @@ class Bench:
                     self.manual_axil = "arm"
             else:
                 self._monitor_axi()
-                if self.axil_checks:
-                    self._monitor_axil()
                 if self.manual_axil is not None:
                     self._drive_manual_axil()
 
@@ -397,6 +396,14 @@ class Bench:
             dut.i_adc_data.value = packed
             dut.i_adc_valid.value = int(valid)
             self.n = n + 1
+
+    async def _edge_loop(self):
+        # The register port is checked at the rising edge, which sees what that edge samples
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.i_clk)
+            if self.axil_checks and not self.in_reset and int(dut.i_rst_n.value):
+                self._monitor_axil()
 
     def _check_reset_outputs(self):
         dut = self.dut
@@ -482,21 +489,21 @@ class Bench:
         if last is not None:
             if last["bvalid"] and not last["bready"]:
                 if not seen["bvalid"] or seen["bresp"] != last["bresp"]:
-                    self.error(f"write response not held at cycle {self.n}")
+                    self.error(f"write response not held at edge {self.n - 1}")
             if last["rvalid"] and not last["rready"]:
                 if not seen["rvalid"] or (seen["rdata"], seen["rresp"]) != (last["rdata"], last["rresp"]):
-                    self.error(f"read response not held at cycle {self.n}: "
+                    self.error(f"read response not held at edge {self.n - 1}: "
                                f"{last.get('rdata', 0):#x} then {seen.get('rdata', 0):#x}")
         counts = self.axil_counts
         for channel in ("aw", "w", "b", "ar", "r"):
             if seen[f"{channel}valid"] and seen[f"{channel}ready"]:
                 counts[channel] += 1
         if seen["arvalid"] and seen["arready"] and seen["rvalid"] and not (seen["rready"]):
-            self.error(f"read accepted at cycle {self.n} while a read response waits")
+            self.error(f"read accepted at edge {self.n - 1} while a read response waits")
         if counts["b"] > min(counts["aw"], counts["w"]):
-            self.error(f"write response at cycle {self.n} without an accepted write")
+            self.error(f"write response at edge {self.n - 1} without an accepted write")
         if counts["r"] > counts["ar"]:
-            self.error(f"read response at cycle {self.n} without an accepted read")
+            self.error(f"read response at edge {self.n - 1} without an accepted read")
         self._axil_last = seen
 
     # Register access driven by hand in the first cycles after a reset
