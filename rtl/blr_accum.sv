@@ -417,10 +417,9 @@ module blr_accum
   else $error("incomplete frame of set %0d offered to the chain", present_set_r);
 
   a_gap_set_freed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gap |=> (set_state_r[$past(
-      wr_set_r
-  )] == SET_FREE))
-  else $error("set of an incomplete frame not freed");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_gap |-> (set_state_nxt[wr_set_r] == SET_FREE))
+  else $error("set %0d of an incomplete frame not freed", wr_set_r);
 
   a_done_from_accum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
