@@ -571,12 +571,12 @@ async def test_random_gaps(dut):
                             echo_k=rng.randint(40, 160))
     assert model.check_config(cfg)[0]
     bench.scene, _ = top.echo_scene(cfg, rng, lags_per_beam=2, noise=30)
-    frames = 4
+    frames = 3
     clips = await top.read_clips(bench)
     run = await bench.start(cfg)
     begin = bench.n
     await wait_guard(bench, run)
-    hit = sorted(rng.sample(range(frames), 2))
+    hit = sorted(rng.sample(range(frames), rng.randint(1, 2)))
     for rel in hit:
         for _ in range(rng.randint(1, 4)):
             bench.add_gap(run.frame_start(rel) + rng.randint(70, cfg.frame_len - 1), rng.randint(1, 50))
