@@ -252,14 +252,14 @@ class Bench:
         self.manual_request = None
         self.manual_valid = {}
         self.axil_seen = []
-        self.axil_checks = False
+        self._edge_task = None
+        self._axil_checks = False
         self._clear_history()
         # Random BREADY and RREADY pauses on the register port, from BLR_REGISTER_PAUSES unless given
         if register_pauses is None:
             register_pauses = float(os.environ.get("BLR_REGISTER_PAUSES", "0"))
         self.set_register_pauses(register_pauses)
         cocotb.start_soon(self._cycle_loop())
-        cocotb.start_soon(self._edge_loop())
 
     # Set up
     def _clear_history(self):
@@ -396,6 +396,17 @@ class Bench:
             dut.i_adc_data.value = packed
             dut.i_adc_valid.value = int(valid)
             self.n = n + 1
+
+    @property
+    def axil_checks(self):
+        return self._axil_checks
+
+    @axil_checks.setter
+    def axil_checks(self, value):
+        # The checker wakes on every rising edge, so it starts only when asked for
+        self._axil_checks = bool(value)
+        if value and self._edge_task is None:
+            self._edge_task = cocotb.start_soon(self._edge_loop())
 
     async def _edge_loop(self):
         # The register port is checked at the rising edge, which sees what that edge samples

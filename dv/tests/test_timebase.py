@@ -576,20 +576,20 @@ async def test_random_gaps(dut):
     run = await bench.start(cfg)
     begin = bench.n
     await wait_guard(bench, run)
-    hit = sorted(rng.sample(range(frames), rng.randint(1, 2)))
-    for rel in hit:
-        for _ in range(rng.randint(1, 4)):
-            bench.add_gap(run.frame_start(rel) + rng.randint(70, cfg.frame_len - 1), rng.randint(1, 50))
-    # Near a boundary, inside or just outside the windows of the earlier frame
-    spot = run.frame_start(rng.choice((1, 2))) + rng.choice((-1, 0, 1, 62, 63, 64))
+    hit = rng.randrange(frames)
+    for _ in range(rng.randint(1, 4)):
+        bench.add_gap(run.frame_start(hit) + rng.randint(70, cfg.frame_len - 1), rng.randint(1, 50))
+    # One more at a boundary of that frame, the end of the last one being the emitter stop
+    edge = rng.choice([index for index in (hit, hit + 1) if index > 0])
+    spot = run.frame_start(edge) + rng.choice((-1, 0, 1, 62, 63, 64))
     bench.add_gap(spot)
-    bench.log.info("gaps in frames %s and at cycle %d", hit, spot)
+    bench.log.info("gaps in frame %d and at cycle %d (boundary %d %+d)", hit, spot, edge, spot - run.frame_start(edge))
     got = await top.run_until(bench, run, frames, margin=1000)
     more, _ = await top.stop_watching(bench, run)
     got += more
     outcomes = await top.check_discards(bench, [run], got, clips, irq_from=begin)
     lost = sum(not outcome.complete for outcome in outcomes)
-    assert lost >= len(hit), f"{lost} frames discarded with gaps in {len(hit)}"
+    assert not outcomes[hit].complete and 1 <= lost < frames, f"{lost} frames discarded, gaps in frame {hit}"
     await top.check_counters(bench, len(got), gaps=lost)
     bench.log.info("%d of %d frames discarded, %d written exact", lost, frames, len(got))
     bench.assert_no_errors()
