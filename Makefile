@@ -69,16 +69,19 @@ SWEEP_TESTS := codes_small codes_m11 codes_m12 every_lag_m7 negative_profiles ex
   irq_target_rate
 # Sweeps too long for every run of the tests, selected by name
 SWEEP_LONG_TESTS := p1_shift irq_ring_wrap full_scale
+TIMEBASE_TESTS := dr11_target window_edges guard_gaps delay_overlap valid_low_frames stop_gaps \
+  random_gaps gaps_write_race read_write_same_cycle response_backpressure boundary_writes ring_rd_claim
 
 # The longest runs come first so that make -j starts them early
 LONG_RUNS := perf-target_rate perf-full_window perf-min_frame_m11 perf-near_ties \
-  full-long_m12_frame fmt-random_mix
+  full-long_m12_frame time-random_gaps time-dr11_target fmt-random_mix
 RUN_NAMES := $(LONG_RUNS) $(filter-out $(LONG_RUNS), \
-  unit-post unit-dma $(addprefix fmt-,$(FMT_TESTS)) \
+  unit-post unit-dma unit-ingest $(addprefix fmt-,$(FMT_TESTS)) \
   $(addprefix full-,$(TOP_TESTS)) \
   $(addprefix perf-,$(PERF_TESTS)) \
   $(addprefix corner-,$(CORNER_TESTS)) \
   $(addprefix sweep-,$(SWEEP_TESTS)) \
+  $(addprefix time-,$(TIMEBASE_TESTS)) \
   $(addprefix noecho-,$(OPTION_TESTS)) \
   $(addprefix norcorr-,$(OPTION_TESTS)) \
   $(addprefix m10-,$(M10_TESTS)) m10perf-min_frame_m10 fmtmacro-back_to_back \
@@ -149,6 +152,11 @@ test-sweep-long:
 	@rm -rf $(addprefix $(RUNS)/sweep-,$(SWEEP_LONG_TESTS))
 	@$(MAKE) --no-print-directory $(addprefix $(RUNS)/sweep-,$(addsuffix /status,$(SWEEP_LONG_TESTS)))
 	@$(CHECK_RESULTS) --known $(DV)/known_issues.txt $(addprefix $(RUNS)/sweep-,$(SWEEP_LONG_TESTS))
+$(RUNS)/time-%/status:
+	$(call run_group,$(RUNS)/time-$*,blr_tb_top,test_timebase,$(TOP_TB_F),$(PY_PATH),test_timebase\.test_$*$$,$(PARAMS_full))
+
+# The long top-level runs pause the register responses at random
+$(addprefix $(RUNS)/,$(addsuffix /status,$(filter-out fmt-%,$(LONG_RUNS)))): export BLR_REGISTER_PAUSES := 0.25
 
 TOP_TB_F := $(DV)/tb/tb.f
 
