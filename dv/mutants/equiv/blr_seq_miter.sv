@@ -5,7 +5,6 @@ module blr_seq_miter
 (
     input logic           i_clk,
     input logic           i_rst_n,
-    input logic           i_adc_valid,
     input logic           i_run,
     input logic           i_pend_valid,
     input blr_frame_cfg_t i_pend
@@ -14,13 +13,11 @@ module blr_seq_miter
   logic gold_take;
   logic gold_running;
   logic [NUM_BEAMS-1:0] gold_emit;
-  logic gold_ref_valid;
   blr_ref_t gold_ref;
   blr_frame_cfg_t gold_ref_cfg;
   logic mutant_take;
   logic mutant_running;
   logic [NUM_BEAMS-1:0] mutant_emit;
-  logic mutant_ref_valid;
   blr_ref_t mutant_ref;
   blr_frame_cfg_t mutant_ref_cfg;
   logic started_r;
@@ -28,14 +25,12 @@ module blr_seq_miter
   blr_seq u_gold (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_adc_valid (i_adc_valid),
       .i_run       (i_run),
       .i_pend_valid(i_pend_valid),
       .i_pend      (i_pend),
       .o_pend_take (gold_take),
       .o_running   (gold_running),
       .o_emit      (gold_emit),
-      .o_ref_valid (gold_ref_valid),
       .o_ref       (gold_ref),
       .o_ref_cfg   (gold_ref_cfg)
   );
@@ -43,14 +38,12 @@ module blr_seq_miter
   blr_seq_mutant u_mutant (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_adc_valid (i_adc_valid),
       .i_run       (i_run),
       .i_pend_valid(i_pend_valid),
       .i_pend      (i_pend),
       .o_pend_take (mutant_take),
       .o_running   (mutant_running),
       .o_emit      (mutant_emit),
-      .o_ref_valid (mutant_ref_valid),
       .o_ref       (mutant_ref),
       .o_ref_cfg   (mutant_ref_cfg)
   );
@@ -69,7 +62,6 @@ module blr_seq_miter
       assert (gold_running == mutant_running);
       assert (gold_take == mutant_take);
       assert (gold_emit == mutant_emit);
-      assert (gold_ref_valid == mutant_ref_valid);
       assert (gold_ref == mutant_ref);
       assert (gold_ref_cfg == mutant_ref_cfg);
     end
