@@ -133,6 +133,9 @@ $(RUNS)/noecho-%/status:
 $(RUNS)/norcorr-%/status:
 	$(call run_group,$(RUNS)/norcorr-$*,blr_tb_top,test_top,$(TOP_TB_F),$(PY_PATH),test_top\.test_$*$$,$(PARAMS_norcorr))
 
+# The tests of the reduced build know its largest degree
+$(RUNS)/m10-%/status $(RUNS)/m10perf-%/status: export BLR_M_MAX := 10
+
 $(RUNS)/m10-%/status:
 	$(call run_group,$(RUNS)/m10-$*,blr_tb_top,test_top,$(TOP_TB_F),$(PY_PATH),test_top\.test_$*$$,$(PARAMS_m10) $(MACRO_MODELS))
 

@@ -180,11 +180,11 @@ def diag_bits(count):
 
 
 # Configuration check
-def check_config(cfg):
+def check_config(cfg, m_max=M_MAX):
     reasons = []
-    m_ok = M_MIN <= cfg.m <= M_MAX
+    m_ok = M_MIN <= cfg.m <= m_max
     if not m_ok:
-        reasons.append(f"M {cfg.m} outside {M_MIN} to {M_MAX}")
+        reasons.append(f"M {cfg.m} outside {M_MIN} to {m_max}")
     if cfg.chip_div not in CHIP_DIVS:
         reasons.append(f"CHIP_DIV {cfg.chip_div} not 1, 2, 4 or 8")
     if cfg.periods == 0 or cfg.periods > PERIODS_MAX:

@@ -225,6 +225,8 @@ class Bench:
         self.log = logging.getLogger("cocotb.bench")
         self.log.setLevel(logging.INFO)
         self.seed = seed if seed is not None else int(os.environ.get("BLR_SEED", "1"))
+        # Largest code degree of the build under test, set by the run rules of reduced builds
+        self.m_max = int(os.environ.get("BLR_M_MAX", "12"))
         self.rng = random.Random(self.seed)
         self.np_rng = np.random.default_rng(self.seed)
         self.log.info("seed %d", self.seed)

@@ -468,10 +468,11 @@ STAGED = {
 }
 
 
-def reject_cases():
+def reject_cases(m_max):
     good = small_config(7)
     n = good.n
-    return [
+    above_build = [("M above the build's M_MAX", small_config(m_max + 1))] if m_max < 12 else []
+    return above_build + [
         ("M below 7", replace(good, m=6)),
         ("M above 12", replace(good, m=13)),
         ("M of 15", replace(good, m=15)),
@@ -503,7 +504,7 @@ async def test_registers(dut):
 
     ident = await bench.read(ID)
     options = int(dut.o_options.value)
-    want_id = (0xB1C4 << 16) | (1 << 12) | (12 << 4) | options
+    want_id = (0xB1C4 << 16) | (1 << 12) | (bench.m_max << 4) | options
     assert ident == want_id, f"ID {ident:#010x}, want {want_id:#010x}"
     bench.log.info("ID %#010x (range correction %d, echo detector %d)", ident, bench.rcorr, bench.echo)
     for addr, want in RESET_VALUES.items():
@@ -559,14 +560,14 @@ async def test_registers(dut):
     await bench.write_ctrl(commit=True)
     status = await bench.wait_check()
     assert not status & ST_REJECT and not await bench.read(IRQ_STATUS), "a good configuration was rejected"
-    for name, cfg in reject_cases():
-        assert not model.check_config(cfg)[0], name
+    for name, cfg in reject_cases(bench.m_max):
+        assert not model.check_config(cfg, bench.m_max)[0], name
         await bench.write_config(cfg)
         start = bench.cycle
         await bench.write_ctrl(commit=True)
         status = await bench.wait_check()
         took = bench.cycle - start
-        degree = cfg.m if 7 <= cfg.m <= 12 else 12
+        degree = cfg.m if 7 <= cfg.m <= bench.m_max else bench.m_max
         assert took <= (1 << degree) - 1 + 8 + 60, f"{name}: check took {took} cycles"
         assert status & ST_REJECT, f"{name}: STATUS.REJECT not set"
         assert await bench.read(IRQ_STATUS) & IRQ_REJECT, f"{name}: IRQ_STATUS.REJECT not set"
@@ -583,11 +584,12 @@ async def test_registers(dut):
         assert not await bench.read(IRQ_STATUS), f"{name}: good configuration raised an interrupt"
 
     # A COMMIT during a running check abandons it
-    slow_bad = replace(model.FrameConfig(periods=15), poly=0x1001)
-    assert not model.check_config(slow_bad)[0]
+    # Fail only at the end of the longest check that the build allows (taps x^M_MAX + 1)
+    slow_bad = replace(small_config(bench.m_max), poly=(1 << bench.m_max) | 1)
+    assert not model.check_config(slow_bad, bench.m_max)[0]
     await bench.write_config(slow_bad)
     await bench.write_ctrl(commit=True)
-    await bench.write(CFG_POLY, 0x1053)
+    await bench.write(CFG_POLY, small_config(bench.m_max).poly)
     running = await bench.read(STATUS) & ST_CHECK
     await bench.write_ctrl(commit=True)
     status = await bench.wait_check()
