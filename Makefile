@@ -146,3 +146,6 @@ synth-unit-%:
 
 mutants:
 	@PYTHON=$(PYTHON) dv/mutants/run.sh
+
+# Formal proofs
+include dv/formal/formal.mk

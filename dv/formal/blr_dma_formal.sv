@@ -1,0 +1,302 @@
+// DMA proof harness
+
+module blr_dma_formal
+  import blr_pkg::*;
+  import blr_dma_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic i_frame_fire,
+    input blr_frame_t i_frame,
+    input logic i_prof_valid,
+    input blr_prof_t i_prof,
+    input logic i_hdr_valid,
+    input blr_hdr_t i_hdr,
+    input logic [RING_IDX_W-1:0] i_ring_rd,
+    input logic i_axi_awready,
+    input logic i_axi_wready,
+    input logic [1:0] i_axi_bresp,
+    input logic i_axi_bvalid,
+    input logic i_pick
+);
+
+  localparam int OWED_W = 7;
+  localparam int INDEX_W = 6;
+  localparam int PAGE_BYTES = 4096;
+
+  logic ready;
+  logic frame_drop;
+  logic prof_ready;
+  logic hdr_ready;
+  logic [RING_IDX_W-1:0] ring_wr;
+  logic ev_frame;
+  logic ev_bus_error;
+  logic ev_drop;
+  logic idle;
+  logic [AXI_ID_W-1:0] awid;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [AXI_LEN_W-1:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic awlock;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic awvalid;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_DATA_W/8-1:0] wstrb;
+  logic wlast;
+  logic wvalid;
+  logic bready;
+
+  blr_dma u_dma (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_frame_fire  (i_frame_fire),
+      .i_frame       (i_frame),
+      .o_ready       (ready),
+      .o_frame_drop  (frame_drop),
+      .i_prof_valid  (i_prof_valid),
+      .i_prof        (i_prof),
+      .o_prof_ready  (prof_ready),
+      .i_hdr_valid   (i_hdr_valid),
+      .i_hdr         (i_hdr),
+      .o_hdr_ready   (hdr_ready),
+      .i_ring_rd     (i_ring_rd),
+      .o_ring_wr     (ring_wr),
+      .o_ev_frame    (ev_frame),
+      .o_ev_bus_error(ev_bus_error),
+      .o_ev_drop     (ev_drop),
+      .o_idle        (idle),
+      .o_axi_awid    (awid),
+      .o_axi_awaddr  (awaddr),
+      .o_axi_awlen   (awlen),
+      .o_axi_awsize  (awsize),
+      .o_axi_awburst (awburst),
+      .o_axi_awlock  (awlock),
+      .o_axi_awcache (awcache),
+      .o_axi_awprot  (awprot),
+      .o_axi_awvalid (awvalid),
+      .i_axi_awready (i_axi_awready),
+      .o_axi_wdata   (wdata),
+      .o_axi_wstrb   (wstrb),
+      .o_axi_wlast   (wlast),
+      .o_axi_wvalid  (wvalid),
+      .i_axi_wready  (i_axi_wready),
+      .i_axi_bid     ('0),
+      .i_axi_bresp   (i_axi_bresp),
+      .i_axi_bvalid  (i_axi_bvalid),
+      .o_axi_bready  (bready)
+  );
+
+  // Start in reset
+  logic init_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_r) begin
+      assume (!i_rst_n);
+    end
+  end
+
+  // Bus events
+  logic aw_fire;
+  logic w_fire;
+  logic b_fire;
+  logic claim;
+  logic final_issue;
+
+  assign aw_fire = awvalid && i_axi_awready;
+  assign w_fire = wvalid && i_axi_wready;
+  assign b_fire = i_axi_bvalid && bready;
+  assign claim = i_frame_fire && !frame_drop;
+  assign final_issue = aw_fire && (u_dma.aw_src_r == SRC_FINAL);
+
+  // Count bursts owed a response
+  logic [OWED_W-1:0] owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= '0;
+    end else begin
+      owed_r <= owed_r + OWED_W'(aw_fire) - OWED_W'(b_fire);
+    end
+  end
+
+  // Frames come only while the DMA is ready
+  always_comb begin
+    if (i_rst_n && i_frame_fire) begin
+      assume (ready);
+    end
+  end
+
+  // Responses come only for outstanding bursts
+  always_comb begin
+    if (i_rst_n && i_axi_bvalid) begin
+      assume (owed_r != '0);
+    end
+  end
+
+  // Profile words of each beam come in lag order from lag 0, beams in order
+  logic [BEAM_W-1:0] beam_r;
+  logic [LAG_W-1:0] lag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || claim) begin
+      beam_r <= '0;
+      lag_r  <= '0;
+    end else if (i_prof_valid && prof_ready) begin
+      if (i_prof.last) begin
+        beam_r <= beam_r + 1'b1;
+        lag_r  <= '0;
+      end else begin
+        lag_r <= lag_r + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (i_prof_valid) begin
+      assume (i_prof.beam == beam_r);
+      assume (i_prof.lag == lag_r);
+      if (lag_r == LAG_W'(DIAG_SAMPLES - 1)) begin
+        assume (i_prof.last);
+      end
+      if (!u_dma.cur_desc_r.diag && (lag_r == LAG_W'(DIAG_SAMPLES - 2))) begin
+        assume (i_prof.last);
+      end
+    end
+  end
+
+  // Firmware reads only completed entries, one at a time
+  logic [RING_IDX_W-1:0] ring_rd_r;
+
+  always_ff @(posedge i_clk) begin
+    ring_rd_r <= i_ring_rd;
+  end
+
+  always_comb begin
+    if (!i_rst_n || init_r) begin
+      assume (i_ring_rd == '0);
+    end else if (ring_rd_r != ring_wr) begin
+      assume ((i_ring_rd == ring_rd_r) || (i_ring_rd == ring_rd_r + 1'b1));
+    end else begin
+      assume (i_ring_rd == ring_rd_r);
+    end
+  end
+
+  // Follow one burst picked at random from its address to its last beat
+  logic [INDEX_W-1:0] aw_index_r;
+  logic [INDEX_W-1:0] w_index_r;
+  logic aw_shown_r;
+  logic aw_new;
+  logic tracking_r;
+  logic [INDEX_W-1:0] track_index_r;
+  logic [AXI_LEN_W-1:0] track_len_r;
+  logic [AXI_LEN_W:0] beat_r;
+  logic track_beat;
+
+  assign aw_new = awvalid && !aw_shown_r;
+  assign track_beat = tracking_r && w_fire && (w_index_r == track_index_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_index_r <= '0;
+      w_index_r <= '0;
+      aw_shown_r <= 1'b0;
+      tracking_r <= 1'b0;
+      track_index_r <= '0;
+      track_len_r <= '0;
+      beat_r <= '0;
+    end else begin
+      aw_shown_r <= awvalid && !i_axi_awready;
+      aw_index_r <= aw_index_r + INDEX_W'(aw_new);
+      if (w_fire && wlast) begin
+        w_index_r <= w_index_r + 1'b1;
+      end
+      if (aw_new && i_pick && !tracking_r) begin
+        tracking_r <= 1'b1;
+        track_index_r <= aw_index_r;
+        track_len_r <= awlen;
+        beat_r <= '0;
+      end else if (track_beat) begin
+        beat_r <= beat_r + 1'b1;
+        if (wlast) begin
+          tracking_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Frames through the ring
+  logic [RING_IDX_W-1:0] claims_r;
+  logic [RING_IDX_W-1:0] completed_r;
+  logic final_owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      claims_r <= '0;
+      completed_r <= '0;
+      final_owed_r <= 1'b0;
+    end else begin
+      claims_r <= claims_r + RING_IDX_W'(claim);
+      if (final_issue) begin
+        final_owed_r <= 1'b1;
+      end else if (b_fire) begin
+        final_owed_r <= 1'b0;
+      end
+      if (b_fire && final_owed_r) begin
+        completed_r <= completed_r + 1'b1;
+      end
+    end
+  end
+
+  // Every burst carries AWLEN + 1 beats with WLAST on the last
+  f_wlast_on_last_beat :
+  assert property (@(posedge i_clk) !i_rst_n || !track_beat
+      || (wlast == (beat_r == {1'b0, track_len_r})));
+
+  f_w_has_address :
+  assert property (@(posedge i_clk) !i_rst_n || !wvalid || (w_index_r != aw_index_r));
+
+  // No burst is longer than 16 beats or crosses 4 KiB
+  f_burst_in_page :
+  assert property (@(posedge i_clk) !i_rst_n || !awvalid
+      || ((awlen < AXI_LEN_W'(MAX_BURST))
+      && (13'(awaddr[11:0]) + ((13'(awlen) + 13'd1) << BYTE_SEL_W) <= 13'(PAGE_BYTES))));
+
+  // At most 32 bursts outstanding
+  f_outstanding_limit :
+  assert property (@(posedge i_clk) !i_rst_n
+      || (owed_r + OWED_W'(awvalid) <= OWED_W'(MAX_OUTSTANDING)));
+
+  // The final descriptor issues only with no response owed
+  f_final_after_responses :
+  assert property (@(posedge i_clk) !i_rst_n || !awvalid || (u_dma.aw_src_r != SRC_FINAL)
+      || (owed_r == '0));
+
+  // RING_WR counts exactly the final descriptors whose response has returned
+  f_ring_wr_counts_frames :
+  assert property (@(posedge i_clk) !i_rst_n || (ring_wr == completed_r));
+
+  // Entries complete in claim order, none twice and none ahead of its claim
+  f_completed_after_claim :
+  assert property (@(posedge i_clk) !i_rst_n || (RING_IDX_W'(claims_r - completed_r) <= 2));
+
+  f_final_of_next_entry :
+  assert property (@(posedge i_clk) !i_rst_n || !(u_dma.aw_load && u_dma.burst_head.src == SRC_FINAL)
+      || (u_dma.cur_slot_r == ring_wr[3:0]));
+
+  // A claim never reuses an entry that firmware has not read
+  f_claim_free_entry :
+  assert property (@(posedge i_clk) !i_rst_n
+      || (RING_IDX_W'(u_dma.claim_idx_r - i_ring_rd) <= RING_IDX_W'(RING_ENTRIES)));
+
+  // Every frame handed over is claimed or counted as dropped
+  f_claim_or_drop :
+  assert property (@(posedge i_clk) !i_rst_n || !i_frame_fire || (u_dma.claim != frame_drop));
+
+endmodule

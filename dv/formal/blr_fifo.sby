@@ -1,0 +1,16 @@
+[options]
+mode prove
+timeout 120
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS --top blr_fifo_formal blr_pkg.sv blr_fifo.sv blr_fifo_props.sv blr_fifo_formal.sv
+prep -top blr_fifo_formal
+
+[files]
+../../rtl/blr_pkg.sv
+../../rtl/blr_fifo.sv
+blr_fifo_props.sv
+blr_fifo_formal.sv
