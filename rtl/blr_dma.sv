@@ -572,6 +572,9 @@ module blr_dma
   logic [BEAT_W:0] check_beat_r;
   logic [CHECK_OWED_W-1:0] check_owed_r;
   logic clear_owed_r;
+  logic check_final_owed_r;
+  logic [RING_IDX_W-1:0] check_claims_r;
+  logic [RING_IDX_W-1:0] check_completed_r;
 
   // Check the record geometry that the address forms rely on
   initial begin
@@ -594,6 +597,9 @@ module blr_dma
       check_beat_r <= '0;
       check_owed_r <= '0;
       clear_owed_r <= 1'b0;
+      check_final_owed_r <= 1'b0;
+      check_claims_r <= '0;
+      check_completed_r <= '0;
     end else begin
       aw_shown_r <= o_axi_awvalid && !i_axi_awready;
       if (aw_new) begin
@@ -611,6 +617,17 @@ module blr_dma
         clear_owed_r <= 1'b1;
       end else if (check_owed_r == '0 && !o_axi_awvalid) begin
         clear_owed_r <= 1'b0;
+      end
+
+      // Count claims, and entries whose final descriptor has its response
+      check_claims_r <= check_claims_r + RING_IDX_W'(claim);
+      if (aw_fire && aw_src_r == SRC_FINAL) begin
+        check_final_owed_r <= 1'b1;
+      end else if (b_fire) begin
+        check_final_owed_r <= 1'b0;
+      end
+      if (b_fire && check_final_owed_r) begin
+        check_completed_r <= check_completed_r + 1'b1;
       end
     end
   end
@@ -680,6 +697,24 @@ module blr_dma
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       CHECK_OWED_W'(aw_count_r) == check_owed_r + CHECK_OWED_W'(o_axi_awvalid))
   else $error("blr_dma: issue count disagrees with the bus");
+
+  ring_wr_counts_frames :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_wr_r == check_completed_r)
+  else $error("blr_dma: RING_WR disagrees with the completed entries");
+
+  frames_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      RING_IDX_W'(check_claims_r - check_completed_r) <= RING_IDX_W'(2))
+  else $error("blr_dma: entry completed without a claim, or more than two frames in flight");
+
+  final_of_next_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      push_final |-> cur_slot_r == ring_wr_r[SLOT_W-1:0])
+  else $error("blr_dma: final descriptor queued out of ring order");
+
+  claim_or_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_frame_fire |-> claim != drop_r)
+  else $error("blr_dma: frame neither claimed nor dropped");
 
   claim_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_frame_fire |-> o_ready)

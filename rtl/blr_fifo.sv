@@ -88,10 +88,48 @@ module blr_fifo #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH))
   else $error("blr_fifo: count out of range");
 
+  pointers_match_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_ptr_r == PTR_W'(rd_ptr_r + count_r))
+  else $error("blr_fifo: pointers disagree with count");
+
   flags_match_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (empty_r == (count_r == '0)) && (full_r == (count_r == COUNT_W'(DEPTH))))
   else $error("blr_fifo: flags disagree with count");
+
+  // Follow one word at a time from push to pop
+  logic track_valid_r;
+  logic [WIDTH-1:0] track_data_r;
+  logic [COUNT_W-1:0] track_ahead_r;
+  logic track_pop;
+  logic track_start;
+
+  assign track_pop = track_valid_r && i_pop && (track_ahead_r == '0);
+  assign track_start = i_push && (!track_valid_r || track_pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      track_valid_r <= 1'b0;
+      track_ahead_r <= '0;
+    end else if (track_start) begin
+      track_valid_r <= 1'b1;
+      track_data_r  <= i_push_data;
+      track_ahead_r <= count_r - COUNT_W'(i_pop);
+    end else if (track_pop) begin
+      track_valid_r <= 1'b0;
+    end else if (track_valid_r && i_pop) begin
+      track_ahead_r <= track_ahead_r - 1'b1;
+    end
+  end
+
+  order_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_pop |-> o_pop_data === track_data_r)
+  else $error("blr_fifo: word popped out of order or changed");
+
+  tracked_word_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_valid_r |-> track_ahead_r < count_r)
+  else $error("blr_fifo: tracked word lost");
 `endif
 
 endmodule

@@ -254,49 +254,202 @@ module blr_dma_formal
     end
   end
 
+  // Queued final descriptors that would issue without the fence
+  localparam int BURST_DEPTH = 8;
+  localparam int BURST_PTR_W = 3;
+
+  logic unfenced_final;
+
+  always_comb begin
+    unfenced_final = 1'b0;
+    for (int entry = 0; entry < BURST_DEPTH; entry++) begin
+      if ((BURST_PTR_W'(entry - int'(u_dma.u_burst_fifo.rd_ptr_r)) < u_dma.u_burst_fifo.count_r)
+          && (u_dma.u_burst_fifo.mem_r[entry][2:1] == SRC_FINAL)
+          && !u_dma.u_burst_fifo.mem_r[entry][0]) begin
+        unfenced_final = 1'b1;
+      end
+    end
+  end
+
+  // Queued bursts that would run past their 128-byte line
+  logic queued_past_line;
+
+  always_comb begin
+    queued_past_line = 1'b0;
+    for (int entry = 0; entry < BURST_DEPTH; entry++) begin
+      if ((BURST_PTR_W'(entry - int'(u_dma.u_burst_fifo.rd_ptr_r)) < u_dma.u_burst_fifo.count_r)
+          && (5'(u_dma.u_burst_fifo.mem_r[entry][10:7]) + 5'(u_dma.u_burst_fifo.mem_r[entry][6:3])
+          >= 5'(MAX_BURST))) begin
+        queued_past_line = 1'b1;
+      end
+    end
+  end
+
   // Every burst carries AWLEN + 1 beats with WLAST on the last
+`ifdef PROVE_BEATS
   f_wlast_on_last_beat :
   assert property (@(posedge i_clk) !i_rst_n || !track_beat
       || (wlast == (beat_r == {1'b0, track_len_r})));
 
   f_w_has_address :
   assert property (@(posedge i_clk) !i_rst_n || !wvalid || (w_index_r != aw_index_r));
+`endif
 
   // No burst is longer than 16 beats or crosses 4 KiB
+`ifdef PROVE_PAGE
+  // Packer guarantee, proved on the packer alone under the obligations below
+  always_comb begin
+    if (i_rst_n && u_dma.close_valid) begin
+      assume (5'(u_dma.close_word[BEAT_W-1:0]) + 5'(u_dma.close_len) < 5'(MAX_BURST));
+    end
+  end
+
+  logic claim_r;
+
+  always_ff @(posedge i_clk) begin
+    claim_r <= i_rst_n && claim;
+  end
+
+  f_pack_quiet_at_start :
+  assert property (@(posedge i_clk) !i_rst_n || !(claim || claim_r) || !u_dma.u_pack.prof_ready_r);
+
+  f_queue_in_line :
+  assert property (@(posedge i_clk) !i_rst_n || !queued_past_line);
+
+  f_aw_in_line :
+  assert property (@(posedge i_clk) !i_rst_n || !awvalid
+      || (5'(u_dma.aw_word_r[BEAT_W-1:0]) + 5'(u_dma.awlen_r) < 5'(MAX_BURST)));
+
   f_burst_in_page :
   assert property (@(posedge i_clk) !i_rst_n || !awvalid
       || ((awlen < AXI_LEN_W'(MAX_BURST))
       && (13'(awaddr[11:0]) + ((13'(awlen) + 13'd1) << BYTE_SEL_W) <= 13'(PAGE_BYTES))));
+`endif
 
   // At most 32 bursts outstanding
+`ifdef PROVE_OUTSTANDING
+  f_issue_count :
+  assert property (@(posedge i_clk) !i_rst_n
+      || (8'(u_dma.aw_count_r) == 8'(owed_r) + 8'(awvalid)));
+
   f_outstanding_limit :
   assert property (@(posedge i_clk) !i_rst_n
-      || (owed_r + OWED_W'(awvalid) <= OWED_W'(MAX_OUTSTANDING)));
+      || (8'(owed_r) + 8'(awvalid) <= 8'(MAX_OUTSTANDING)));
+`endif
 
   // The final descriptor issues only with no response owed
+`ifdef PROVE_QUEUE_SHAPE
+  // Profile bursts always find a queue slot
+  f_burst_queue_reserve :
+  assert property (@(posedge i_clk) !i_rst_n
+      || ((5'(u_dma.burst_count) + 5'(u_dma.close_valid) <= 5'(BURST_DEPTH))
+      && (!u_dma.u_pack.prof_ready_r || (u_dma.burst_count <= 4'(BURST_DEPTH - 2)))));
+`endif
+
+`ifdef PROVE_FINAL
+  f_final_fenced :
+  assert property (@(posedge i_clk) !i_rst_n || !unfenced_final);
+
   f_final_after_responses :
   assert property (@(posedge i_clk) !i_rst_n || !awvalid || (u_dma.aw_src_r != SRC_FINAL)
       || (owed_r == '0));
+`endif
 
+`ifdef PROVE_RING
   // RING_WR counts exactly the final descriptors whose response has returned
+  f_final_owed :
+  assert property (@(posedge i_clk) !i_rst_n
+      || (u_dma.final_owed_r == (final_owed_r || (awvalid && (u_dma.aw_src_r == SRC_FINAL)))));
+
   f_ring_wr_counts_frames :
   assert property (@(posedge i_clk) !i_rst_n || (ring_wr == completed_r));
 
+  // Every frame handed over is claimed or counted as dropped
+  f_claim_or_drop :
+  assert property (@(posedge i_clk) !i_rst_n || !i_frame_fire || (u_dma.claim != frame_drop));
+`endif
+
+`ifdef PROVE_ORDER
   // Entries complete in claim order, none twice and none ahead of its claim
-  f_completed_after_claim :
+  f_frames_in_flight :
   assert property (@(posedge i_clk) !i_rst_n || (RING_IDX_W'(claims_r - completed_r) <= 2));
 
   f_final_of_next_entry :
-  assert property (@(posedge i_clk) !i_rst_n || !(u_dma.aw_load && u_dma.burst_head.src == SRC_FINAL)
+  assert property (@(posedge i_clk) !i_rst_n || !u_dma.push_final
       || (u_dma.cur_slot_r == ring_wr[3:0]));
 
   // A claim never reuses an entry that firmware has not read
   f_claim_free_entry :
   assert property (@(posedge i_clk) !i_rst_n
       || (RING_IDX_W'(u_dma.claim_idx_r - i_ring_rd) <= RING_IDX_W'(RING_ENTRIES)));
-
-  // Every frame handed over is claimed or counted as dropped
-  f_claim_or_drop :
-  assert property (@(posedge i_clk) !i_rst_n || !i_frame_fire || (u_dma.claim != frame_drop));
+`endif
 
 endmodule
+
+`ifdef PROVE_QUEUE_SHAPE
+bind blr_dma_formal.u_dma.u_burst_fifo blr_fifo_props #(
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W),
+    .PTR_W  (PTR_W)
+) u_fifo_props (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push (i_push),
+    .i_pop  (i_pop),
+    .empty_r(empty_r),
+    .full_r (full_r),
+    .count_r(count_r),
+    .wr_ptr_r(wr_ptr_r),
+    .rd_ptr_r(rd_ptr_r)
+);
+`elsif PROVE_QUEUES
+bind blr_dma_formal.u_dma.u_burst_fifo blr_fifo_props #(
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W),
+    .PTR_W  (PTR_W)
+) u_fifo_props (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push (i_push),
+    .i_pop  (i_pop),
+    .empty_r(empty_r),
+    .full_r (full_r),
+    .count_r(count_r),
+    .wr_ptr_r(wr_ptr_r),
+    .rd_ptr_r(rd_ptr_r)
+);
+`endif
+
+`ifdef PROVE_QUEUES
+bind blr_dma_formal.u_dma.u_wdata.u_cmd_fifo blr_fifo_props #(
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W),
+    .PTR_W  (PTR_W)
+) u_fifo_props (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push (i_push),
+    .i_pop  (i_pop),
+    .empty_r(empty_r),
+    .full_r (full_r),
+    .count_r(count_r),
+    .wr_ptr_r(wr_ptr_r),
+    .rd_ptr_r(rd_ptr_r)
+);
+
+bind blr_dma_formal.u_dma.u_pack.u_fifo blr_fifo_props #(
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W),
+    .PTR_W  (PTR_W)
+) u_fifo_props (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push (i_push),
+    .i_pop  (i_pop),
+    .empty_r(empty_r),
+    .full_r (full_r),
+    .count_r(count_r),
+    .wr_ptr_r(wr_ptr_r),
+    .rd_ptr_r(rd_ptr_r)
+);
+`endif

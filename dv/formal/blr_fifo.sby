@@ -6,7 +6,7 @@ timeout 120
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS --top blr_fifo_formal blr_pkg.sv blr_fifo.sv blr_fifo_props.sv blr_fifo_formal.sv
+read_slang -D SYNTHESIS -D PROVE_QUEUES --top blr_fifo_formal blr_pkg.sv blr_fifo.sv blr_fifo_props.sv blr_fifo_formal.sv
 prep -top blr_fifo_formal
 
 [files]

@@ -87,3 +87,19 @@ module blr_fifo_formal #(
   assert property (@(posedge i_clk) !i_rst_n || !tracking_r || (track_ahead_r < count));
 
 endmodule
+
+bind blr_fifo_formal.u_fifo blr_fifo_props #(
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W),
+    .PTR_W  (PTR_W)
+) u_fifo_props (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push (i_push),
+    .i_pop  (i_pop),
+    .empty_r(empty_r),
+    .full_r (full_r),
+    .count_r(count_r),
+    .wr_ptr_r(wr_ptr_r),
+    .rd_ptr_r(rd_ptr_r)
+);
