@@ -22,7 +22,7 @@ module blr_dma_formal
 );
 
   localparam int OWED_W = 7;
-  localparam int INDEX_W = 6;
+  localparam int INDEX_W = 5;
   localparam int PAGE_BYTES = 4096;
 
   logic ready;
@@ -188,39 +188,39 @@ module blr_dma_formal
     end
   end
 
-  // Follow one burst picked at random from its address to its last beat
+  // Follow one burst picked at random from its issue to its last beat
   logic [INDEX_W-1:0] aw_index_r;
   logic [INDEX_W-1:0] w_index_r;
-  logic aw_shown_r;
-  logic aw_new;
+  logic [INDEX_W-1:0] taken_r;
   logic tracking_r;
   logic [INDEX_W-1:0] track_index_r;
-  logic [AXI_LEN_W-1:0] track_len_r;
-  logic [AXI_LEN_W:0] beat_r;
+  logic [BEAT_W-1:0] track_len_r;
+  logic [BEAT_W:0] beat_r;
   logic track_beat;
 
-  assign aw_new = awvalid && !aw_shown_r;
   assign track_beat = tracking_r && w_fire && (w_index_r == track_index_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       aw_index_r <= '0;
       w_index_r <= '0;
-      aw_shown_r <= 1'b0;
+      taken_r <= '0;
       tracking_r <= 1'b0;
       track_index_r <= '0;
       track_len_r <= '0;
       beat_r <= '0;
     end else begin
-      aw_shown_r <= awvalid && !i_axi_awready;
-      aw_index_r <= aw_index_r + INDEX_W'(aw_new);
+      aw_index_r <= aw_index_r + INDEX_W'(u_dma.aw_load);
       if (w_fire && wlast) begin
         w_index_r <= w_index_r + 1'b1;
       end
-      if (aw_new && i_pick && !tracking_r) begin
+      if (u_dma.u_wdata.take && u_dma.u_wdata.last_beat) begin
+        taken_r <= taken_r + 1'b1;
+      end
+      if (u_dma.aw_load && i_pick && !tracking_r) begin
         tracking_r <= 1'b1;
         track_index_r <= aw_index_r;
-        track_len_r <= awlen;
+        track_len_r <= u_dma.burst_head.len;
         beat_r <= '0;
       end else if (track_beat) begin
         beat_r <= beat_r + 1'b1;
@@ -285,8 +285,61 @@ module blr_dma_formal
     end
   end
 
+  // Place of the tracked burst: queued for data, stepping, or its last beat on the bus
+  localparam int CMD_PTR_W = 3;
+
+  logic [INDEX_W-1:0] ahead;
+  logic [INDEX_W-1:0] queue_offset;
+  logic [CMD_PTR_W-1:0] queue_entry;
+  logic last_in_output;
+  logic track_placed;
+
+  assign ahead = track_index_r - taken_r;
+  assign queue_offset = ahead - INDEX_W'(u_dma.u_wdata.act_r);
+  assign queue_entry = CMD_PTR_W'(u_dma.u_wdata.u_cmd_fifo.rd_ptr_r + CMD_PTR_W'(queue_offset));
+  assign last_in_output = u_dma.u_wdata.wvalid_r && u_dma.u_wdata.wlast_r;
+
+  always_comb begin
+    track_placed = 1'b1;
+    if (tracking_r) begin
+      if (ahead == '1) begin
+        track_placed = last_in_output && (w_index_r == track_index_r)
+            && (beat_r == {1'b0, track_len_r});
+      end else if ((ahead == '0) && u_dma.u_wdata.act_r) begin
+        if (w_index_r == track_index_r) begin
+          track_placed = (u_dma.u_wdata.len_r == track_len_r)
+              && ({1'b0, u_dma.u_wdata.beat_r} == beat_r + (BEAT_W + 1)'(u_dma.u_wdata.wvalid_r))
+              && !last_in_output;
+        end else begin
+          track_placed = (u_dma.u_wdata.len_r == track_len_r) && (u_dma.u_wdata.beat_r == '0)
+              && (beat_r == '0) && last_in_output && (w_index_r + 1'b1 == track_index_r);
+        end
+      end else begin
+        track_placed = (queue_offset < INDEX_W'(u_dma.u_wdata.u_cmd_fifo.count_r))
+            && (u_dma.u_wdata.u_cmd_fifo.mem_r[queue_entry][BEAT_W-1:0] == track_len_r)
+            && (beat_r == '0);
+      end
+    end
+  end
+
   // Every burst carries AWLEN + 1 beats with WLAST on the last
 `ifdef PROVE_BEATS
+  f_beat_counts :
+  assert property (@(posedge i_clk) !i_rst_n
+      || ((taken_r == w_index_r + INDEX_W'(last_in_output))
+      && (aw_index_r == taken_r + INDEX_W'(u_dma.u_wdata.act_r)
+      + INDEX_W'(u_dma.u_wdata.u_cmd_fifo.count_r))
+      && (!u_dma.u_wdata.act_r || (u_dma.u_wdata.beat_r <= u_dma.u_wdata.len_r))
+      && (!u_dma.u_wdata.wvalid_r || u_dma.u_wdata.wlast_r || u_dma.u_wdata.act_r)));
+
+  f_track_placed :
+  assert property (@(posedge i_clk) !i_rst_n || track_placed);
+
+  f_awlen_of_tracked :
+  assert property (@(posedge i_clk) !i_rst_n
+      || !(tracking_r && awvalid && (aw_index_r - 1'b1 == track_index_r))
+      || (awlen == AXI_LEN_W'(track_len_r)));
+
   f_wlast_on_last_beat :
   assert property (@(posedge i_clk) !i_rst_n || !track_beat
       || (wlast == (beat_r == {1'b0, track_len_r})));
@@ -355,6 +408,24 @@ module blr_dma_formal
       || (owed_r == '0));
 `endif
 
+`ifdef PROVE_PACK
+  // The packer holds no open burst outside the profile phase of a frame
+  f_pack_closed_outside_run :
+  assert property (@(posedge i_clk) !i_rst_n || (u_dma.state_r == 3'd4)
+      || ((u_dma.u_pack.beats_r == '0) && !u_dma.close_valid && !u_dma.u_pack.prof_ready_r));
+
+  f_pack_closed_after_last_beam :
+  assert property (@(posedge i_clk) !i_rst_n || (u_dma.last_count_r != 4'(NUM_BEAMS))
+      || ((u_dma.u_pack.beats_r == '0) && !u_dma.u_pack.prof_ready_r));
+
+  // An open burst continues at the next lag and ends at its line
+  f_pack_open_burst :
+  assert property (@(posedge i_clk) !i_rst_n || (u_dma.u_pack.beats_r == '0)
+      || (((u_dma.cur_desc_r.diag ? PROF_WORD_W'(lag_r >> LANE_SEL_W) : lag_r)
+      == u_dma.u_pack.first_word_r + PROF_WORD_W'(u_dma.u_pack.beats_r))
+      && (5'(u_dma.u_pack.first_word_r[BEAT_W-1:0]) + 5'(u_dma.u_pack.beats_r) < 5'(MAX_BURST))));
+`endif
+
 `ifdef PROVE_RING
   // RING_WR counts exactly the final descriptors whose response has returned
   f_final_owed :
@@ -420,7 +491,7 @@ bind blr_dma_formal.u_dma.u_burst_fifo blr_fifo_props #(
 );
 `endif
 
-`ifdef PROVE_QUEUES
+`ifdef PROVE_BEATS
 bind blr_dma_formal.u_dma.u_wdata.u_cmd_fifo blr_fifo_props #(
     .DEPTH  (DEPTH),
     .COUNT_W(COUNT_W),
@@ -436,7 +507,25 @@ bind blr_dma_formal.u_dma.u_wdata.u_cmd_fifo blr_fifo_props #(
     .wr_ptr_r(wr_ptr_r),
     .rd_ptr_r(rd_ptr_r)
 );
+`elsif PROVE_QUEUES
+bind blr_dma_formal.u_dma.u_wdata.u_cmd_fifo blr_fifo_props #(
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W),
+    .PTR_W  (PTR_W)
+) u_fifo_props (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push (i_push),
+    .i_pop  (i_pop),
+    .empty_r(empty_r),
+    .full_r (full_r),
+    .count_r(count_r),
+    .wr_ptr_r(wr_ptr_r),
+    .rd_ptr_r(rd_ptr_r)
+);
+`endif
 
+`ifdef PROVE_PACK_QUEUE
 bind blr_dma_formal.u_dma.u_pack.u_fifo blr_fifo_props #(
     .DEPTH  (DEPTH),
     .COUNT_W(COUNT_W),

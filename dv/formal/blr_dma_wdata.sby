@@ -1,9 +1,10 @@
 [options]
 mode prove
-timeout 240
+depth 3
+timeout 100
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS --top blr_dma_wdata_formal blr_pkg.sv blr_dma_pkg.sv blr_fifo.sv blr_dma_wdata.sv blr_fifo_props.sv blr_dma_wdata_formal.sv

@@ -116,6 +116,66 @@ module blr_dma_wdata_formal
     end
   end
 
+  // Bursts whose last beat has left the command stepper
+  localparam int CMD_DEPTH = 8;
+  localparam int CMD_PTR_W = 3;
+
+  logic [INDEX_W-1:0] taken_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      taken_r <= '0;
+    end else if (u_wdata.take && u_wdata.last_beat) begin
+      taken_r <= taken_r + 1'b1;
+    end
+  end
+
+  // Place of the tracked command: queued, stepping, or its last beat on the bus
+  logic [INDEX_W-1:0] ahead;
+  logic [INDEX_W-1:0] queue_offset;
+  logic [CMD_PTR_W-1:0] queue_entry;
+  logic last_in_output;
+  logic track_placed;
+
+  assign ahead = track_index_r - taken_r;
+  assign queue_offset = ahead - INDEX_W'(u_wdata.act_r);
+  assign queue_entry = CMD_PTR_W'(u_wdata.u_cmd_fifo.rd_ptr_r + CMD_PTR_W'(queue_offset));
+  assign last_in_output = u_wdata.wvalid_r && u_wdata.wlast_r;
+
+  always_comb begin
+    track_placed = 1'b1;
+    if (tracking_r) begin
+      if (ahead == '1) begin
+        track_placed = last_in_output && (w_index_r == track_index_r)
+            && (beat_r == {1'b0, track_len_r});
+      end else if ((ahead == '0) && u_wdata.act_r) begin
+        if (w_index_r == track_index_r) begin
+          track_placed = (u_wdata.len_r == track_len_r)
+              && ({1'b0, u_wdata.beat_r} == beat_r + (BEAT_W + 1)'(u_wdata.wvalid_r))
+              && !last_in_output;
+        end else begin
+          track_placed = (u_wdata.len_r == track_len_r) && (u_wdata.beat_r == '0)
+              && (beat_r == '0) && last_in_output && (w_index_r + 1'b1 == track_index_r);
+        end
+      end else begin
+        track_placed = (queue_offset < INDEX_W'(u_wdata.u_cmd_fifo.count_r))
+            && (u_wdata.u_cmd_fifo.mem_r[queue_entry][BEAT_W-1:0] == track_len_r)
+            && (beat_r == '0);
+      end
+    end
+  end
+
+  // Counts of commands, stepped bursts and finished bursts agree
+  f_counts :
+  assert property (@(posedge i_clk) !i_rst_n
+      || ((taken_r == w_index_r + INDEX_W'(last_in_output))
+      && (cmd_index_r == taken_r + INDEX_W'(u_wdata.act_r) + INDEX_W'(u_wdata.u_cmd_fifo.count_r))
+      && (!u_wdata.act_r || (u_wdata.beat_r <= u_wdata.len_r))
+      && (!u_wdata.wvalid_r || u_wdata.wlast_r || u_wdata.act_r)));
+
+  f_track_placed :
+  assert property (@(posedge i_clk) !i_rst_n || track_placed);
+
   // Every command gives LEN + 1 beats, in command order, with WLAST on the last
   f_wlast_on_last_beat :
   assert property (@(posedge i_clk) !i_rst_n || !track_beat
@@ -125,3 +185,19 @@ module blr_dma_wdata_formal
   assert property (@(posedge i_clk) !i_rst_n || !wvalid || (w_index_r != cmd_index_r));
 
 endmodule
+
+bind blr_dma_wdata_formal.u_wdata.u_cmd_fifo blr_fifo_props #(
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W),
+    .PTR_W  (PTR_W)
+) u_fifo_props (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_push  (i_push),
+    .i_pop   (i_pop),
+    .empty_r (empty_r),
+    .full_r  (full_r),
+    .count_r (count_r),
+    .wr_ptr_r(wr_ptr_r),
+    .rd_ptr_r(rd_ptr_r)
+);

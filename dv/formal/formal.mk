@@ -7,7 +7,7 @@
 SBY ?= sby
 FORMAL_DIR := $(ROOT)/dv/formal
 FORMAL_RUNS := $(BUILD)/formal
-FORMAL_PROOFS := fifo dma dma_pack dma_wdata accum fmt
+FORMAL_PROOFS := dma_bounded dma fmt accum fifo dma_pack dma_wdata
 
 .PHONY: formal formal-check
 
