@@ -225,6 +225,126 @@ close on 128-byte lines. The first data burst of a frame and the final
 descriptor issue only when no response is owed. Write data may be presented
 with its address, before the address handshake, as AXI allows.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``, one run per
+``.sby`` file, side by side under ``make -j``. Each harness instantiates one
+unit at the size of the shipped design, starts it in reset, constrains its
+inputs as the neighbouring units and an AXI-legal bus drive them, and states
+its properties as immediate assertions or one-expression ``assert property``.
+The RTL is read with ``SYNTHESIS`` defined, so the assertion blocks of the RTL
+are left out and the harness states the same properties in its own form.
+Reset may be asserted again in any later cycle. Only a passing proof passes:
+a failed, undecided or timed-out run fails the target. On 8 cores the target
+takes about 50 seconds (the bounded DMA run takes most of it).
+
+A proof by k-induction (smtbmc with Yices) is unbounded. Its induction length
+is the depth given, and the harness adds helper assertions (queue contents,
+counters, pointers) that make the properties inductive. A PDR proof (ABC) is
+unbounded with no induction length. A bounded proof covers every input
+sequence up to its depth in cycles from reset and nothing beyond it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and size
+     - Property
+     - Kind
+     - Run time
+   * - ``blr_fifo``, 4 x 4 bits
+     - No push when full and no pop when empty are assumed of the user. The
+       count stays within the depth, the flags and pointers agree with the
+       count, and a word picked at random leaves in its turn, unchanged.
+     - PDR
+     - 1 s
+   * - ``blr_dma``, full size (32-word profile FIFO, 8-entry burst and
+       command queues, 32 outstanding)
+     - Every burst carries AWLEN + 1 beats with WLAST on the last, its write
+       data never runs ahead of its address, and AWLEN matches the tracked
+       burst. No burst is longer than 16 beats or crosses 4 KiB. At most 32
+       bursts are outstanding and the issue count agrees with the bus. A
+       final descriptor is presented only when no response is owed. RING_WR
+       equals the number of final descriptors whose response has returned.
+       Every frame handed over is either claimed or dropped. The burst and
+       command queues never overflow or underflow. The packer holds no open
+       burst outside the profile phase.
+     - k-induction, length 3
+     - 1 s
+   * - ``blr_dma``, full size
+     - The packer FIFO never underflows or overflows, at most two frames are
+       claimed and not completed, a final descriptor is queued only for the
+       entry after the last completed one, and no claim takes an entry that
+       firmware has not read.
+     - bounded, depth 20
+     - 40 s
+   * - ``blr_dma_pack``, full size
+     - A closed burst stays inside its 128-byte line. The DMA proof assumes
+       this and checks the packer's conditions (no word taken in the cycle of
+       a claim or the cycle after).
+     - PDR
+     - 3 s
+   * - ``blr_dma_wdata``, full size
+     - Every command gives LEN + 1 beats with WLAST on the last, in command
+       order.
+     - k-induction, length 3
+     - 1 s
+   * - ``blr_accum``, full size, abstract chain
+     - The accumulator never reads or writes a set that is switched to the
+       chain, every set the chain holds is switched to it, and no
+       read-modify-write of a set is in flight once the set leaves the
+       accumulator or is offered. Frames leave in the order they completed,
+       none is lost or offered twice, and a set the chain holds is not
+       offered again.
+     - PDR
+     - 3 s
+   * - ``blr_fmt``, full size
+     - A release names the set that was handed over and comes once, the unit
+       is ready exactly when it holds no frame, and a dropped frame is
+       released in the next cycle.
+     - k-induction, length 3
+     - 1 s
+
+The abstract chain of the accumulator proof takes any offered frame and
+releases any set it holds in any later cycle, so the proof covers every
+timing of the transform unit. The burst and command queues of the DMA carry
+the count, flag and pointer checks of the FIFO proof in the unbounded run, and
+the packer FIFO carries them in the bounded run.
+
+The DMA ring order (two frames in flight, final descriptor queued for the
+next entry, claims behind RING_RD) is proved only to 20 cycles, which is short
+of the first final descriptor of a frame (about 140 cycles), so it is checked
+in practice by the simulation assertions. An unbounded proof needs an
+invariant that ties the fence of the first record burst, the header buffer
+and the burst queue together, and has not been written. The assumption on
+RING_RD is the one the specification places on software: it moves forward
+only, and never past RING_WR.
+
+The following are not proved and are checked in simulation only:
+
+- Progress of a normal frame. The transform unit releases a set after eight
+  transforms and three passes per beam, about ``8 x transform slot`` cycles
+  with the post-processing unit ready, which is beyond the reach of a bounded
+  proof at the shipped size, and the unit has no parameter that shrinks
+  ``M``. PDR did not decide that the banks are accessed only while a frame is
+  held within three minutes either.
+- GO cleared reaching idle. It needs the register unit, the sequencer and the
+  whole chain, and no unit alone states it.
+
+Each proved property also stands as a concurrent assertion in the RTL that the
+simulator runs in every test: ``blr_fifo`` (``no_overflow``,
+``no_underflow``, ``count_in_range``, ``flags_match_count``,
+``pointers_match_count``, ``order_kept``, ``tracked_word_held``),
+``blr_dma`` (``wlast_on_last_beat``, ``w_has_address``, ``burst_in_page``,
+``outstanding_limit``, ``issue_count``, ``final_after_responses``,
+``ring_wr_counts_frames``, ``frames_in_flight``, ``final_of_next_entry``,
+``claim_or_drop``, ``burst_queue_room``), ``blr_dma_pack``
+(``lags_in_order``, ``no_push_when_full``, ``no_pop_when_empty``,
+``start_when_idle``), ``blr_accum`` (``a_access_owned``,
+``a_release_owned``, ``a_handoff_state``, ``a_done_from_accum``) and
+``blr_fmt`` (``a_fire_when_ready``, ``a_release_held``,
+``a_transform_idle_at_end``).
+
 Unit ports
 ----------
 
