@@ -7,7 +7,7 @@ timeout 120
 abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -D PROVE_QUEUES -D PROVE_PACK_QUEUE -D PROVE_ORDER --top blr_dma_formal blr_pkg.sv blr_dma_pkg.sv blr_fifo.sv blr_dma_pack.sv blr_dma_wdata.sv blr_dma.sv blr_fifo_props.sv blr_dma_formal.sv
+read_slang -D SYNTHESIS -D PROVE_QUEUES -D PROVE_PACK_QUEUE --top blr_dma_formal blr_pkg.sv blr_dma_pkg.sv blr_fifo.sv blr_dma_pack.sv blr_dma_wdata.sv blr_dma.sv blr_fifo_props.sv blr_dma_formal.sv
 prep -top blr_dma_formal
 
 [files]

@@ -287,6 +287,7 @@ module blr_dma_formal
 
   // Place of the tracked burst: queued for data, stepping, or its last beat on the bus
   localparam int CMD_PTR_W = 3;
+  localparam int CMD_DEPTH = 8;
 
   logic [INDEX_W-1:0] ahead;
   logic [INDEX_W-1:0] queue_offset;
@@ -318,6 +319,91 @@ module blr_dma_formal
         track_placed = (queue_offset < INDEX_W'(u_dma.u_wdata.u_cmd_fifo.count_r))
             && (u_dma.u_wdata.u_cmd_fifo.mem_r[queue_entry][BEAT_W-1:0] == track_len_r)
             && (beat_r == '0);
+      end
+    end
+  end
+
+  // Finals and headers in flight, and the fenced first record burst of the frame
+  logic frame_busy;
+  logic [3:0] finals_pending;
+  logic fenced_loaded_r;
+  logic fence_pushed_r;
+  logic [BURST_PTR_W-1:0] fence_entry_r;
+  logic [BURST_PTR_W-1:0] fence_offset;
+  logic fence_queued;
+  logic late_final;
+  logic early_header;
+  logic header_issued;
+  logic [4:0] headers_held;
+
+  assign frame_busy = u_dma.state_r != 3'd0;
+  assign fence_offset = BURST_PTR_W'(fence_entry_r - u_dma.u_burst_fifo.rd_ptr_r);
+  assign fence_queued = (4'(fence_offset) < u_dma.u_burst_fifo.count_r)
+      && u_dma.u_burst_fifo.mem_r[fence_entry_r][0]
+      && (u_dma.u_burst_fifo.mem_r[fence_entry_r][2:1] != SRC_FINAL)
+      && (u_dma.u_burst_fifo.mem_r[fence_entry_r][2:1] != SRC_CLEAR);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || claim) begin
+      fenced_loaded_r <= 1'b0;
+      fence_pushed_r <= 1'b0;
+    end else begin
+      if (u_dma.aw_load && fence_pushed_r && (u_dma.u_burst_fifo.rd_ptr_r == fence_entry_r)) begin
+        fenced_loaded_r <= 1'b1;
+      end
+      if (u_dma.burst_push && u_dma.burst_in.fence
+          && ((u_dma.burst_in.src == SRC_PROF) || (u_dma.burst_in.src == SRC_HDR))) begin
+        fence_pushed_r <= 1'b1;
+        fence_entry_r <= u_dma.u_burst_fifo.wr_ptr_r;
+      end
+    end
+  end
+
+  always_comb begin
+    finals_pending = 4'(awvalid && (u_dma.aw_src_r == SRC_FINAL)) + 4'(final_owed_r);
+    late_final = 1'b0;
+    early_header = 1'b0;
+    for (int entry = 0; entry < BURST_DEPTH; entry++) begin
+      if (BURST_PTR_W'(entry - int'(u_dma.u_burst_fifo.rd_ptr_r)) < u_dma.u_burst_fifo.count_r) begin
+        if (u_dma.u_burst_fifo.mem_r[entry][2:1] == SRC_FINAL) begin
+          finals_pending = finals_pending + 4'd1;
+          if (fence_pushed_r && !fenced_loaded_r
+              && (BURST_PTR_W'(entry - int'(u_dma.u_burst_fifo.rd_ptr_r)) > fence_offset)) begin
+            late_final = 1'b1;
+          end
+        end
+        if ((u_dma.u_burst_fifo.mem_r[entry][2:1] == SRC_HDR)
+            && (!fence_pushed_r
+            || (BURST_PTR_W'(entry - int'(u_dma.u_burst_fifo.rd_ptr_r)) < fence_offset))) begin
+          early_header = 1'b1;
+        end
+      end
+    end
+    header_issued = u_dma.u_wdata.act_r && (u_dma.u_wdata.src_r == SRC_HDR);
+    for (int entry = 0; entry < CMD_DEPTH; entry++) begin
+      if ((3'(entry - int'(u_dma.u_wdata.u_cmd_fifo.rd_ptr_r)) < u_dma.u_wdata.u_cmd_fifo.count_r)
+          && (u_dma.u_wdata.u_cmd_fifo.mem_r[entry][5:4] == SRC_HDR)) begin
+        header_issued = 1'b1;
+      end
+    end
+  end
+
+  // Headers accepted and not yet written
+  always_comb begin
+    headers_held = {4'b0000, u_dma.hdr_pend_r};
+    if (u_dma.u_wdata.act_r && (u_dma.u_wdata.src_r == SRC_HDR)) begin
+      headers_held = headers_held + 5'd1;
+    end
+    for (int entry = 0; entry < BURST_DEPTH; entry++) begin
+      if ((BURST_PTR_W'(entry - int'(u_dma.u_burst_fifo.rd_ptr_r)) < u_dma.u_burst_fifo.count_r)
+          && (u_dma.u_burst_fifo.mem_r[entry][2:1] == SRC_HDR)) begin
+        headers_held = headers_held + 5'd1;
+      end
+    end
+    for (int entry = 0; entry < CMD_DEPTH; entry++) begin
+      if ((3'(entry - int'(u_dma.u_wdata.u_cmd_fifo.rd_ptr_r)) < u_dma.u_wdata.u_cmd_fifo.count_r)
+          && (u_dma.u_wdata.u_cmd_fifo.mem_r[entry][5:4] == SRC_HDR)) begin
+        headers_held = headers_held + 5'd1;
       end
     end
   end
@@ -441,6 +527,49 @@ module blr_dma_formal
 `endif
 
 `ifdef PROVE_ORDER
+  // Frames in the DMA: the one in progress and the finals not yet completed
+  f_frames_counted :
+  assert property (@(posedge i_clk) !i_rst_n
+      || ((5'(claims_r - completed_r) == 5'(frame_busy) + 5'(finals_pending))
+      && (finals_pending <= 4'd1)
+      && (claims_r == u_dma.claim_idx_r)
+      && (!frame_busy || (u_dma.cur_slot_r == 4'(claims_r - 1'b1)))
+      && (!final_owed_r || (owed_r != '0))));
+
+  // The first record burst of a frame is fenced behind every earlier final
+  f_fence_order :
+  assert property (@(posedge i_clk) !i_rst_n || !frame_busy
+      || ((!fenced_loaded_r || (fence_pushed_r && (finals_pending == '0)))
+      && (fenced_loaded_r || !fence_pushed_r || fence_queued)
+      && (fence_pushed_r || (u_dma.state_r < 3'd4) || u_dma.fence_next_r)
+      && !late_final));
+
+  // One header at a time, from acceptance to its last beat
+  f_one_header :
+  assert property (@(posedge i_clk) !i_rst_n || (headers_held == 5'(u_dma.hdr_full_r)));
+
+  f_fence_flag :
+  assert property (@(posedge i_clk) !i_rst_n
+      || (frame_busy ? (fence_pushed_r == ((u_dma.state_r >= 3'd4) && !u_dma.fence_next_r))
+      : !u_dma.fence_next_r));
+
+  f_no_header_outside_run :
+  assert property (@(posedge i_clk) !i_rst_n
+      || (((u_dma.state_r == 3'd4) || !u_dma.hdr_pend_r)
+      && (!frame_busy || (u_dma.state_r >= 3'd4) || (u_dma.hdr_count_r == '0))));
+
+  // Headers of a frame are written only after its fence
+  f_headers_after_fence :
+  assert property (@(posedge i_clk) !i_rst_n || !frame_busy
+      || (((u_dma.state_r != 3'd5) || fenced_loaded_r)
+      && ((u_dma.hdr_count_r == '0) || u_dma.hdr_full_r || fenced_loaded_r)
+      && ((u_dma.hdr_count_r < 4'd2) || fenced_loaded_r)
+      && ((u_dma.hdr_count_r == '0) || fenced_loaded_r || (!header_issued && !early_header))));
+
+  f_drop_flag :
+  assert property (@(posedge i_clk) !i_rst_n || init_r
+      || (u_dma.drop_r == (RING_IDX_W'(u_dma.claim_idx_r - ring_rd_r) == RING_IDX_W'(RING_ENTRIES))));
+
   // Entries complete in claim order, none twice and none ahead of its claim
   f_frames_in_flight :
   assert property (@(posedge i_clk) !i_rst_n || (RING_IDX_W'(claims_r - completed_r) <= 2));
@@ -452,7 +581,10 @@ module blr_dma_formal
   // A claim never reuses an entry that firmware has not read
   f_claim_free_entry :
   assert property (@(posedge i_clk) !i_rst_n
-      || (RING_IDX_W'(u_dma.claim_idx_r - i_ring_rd) <= RING_IDX_W'(RING_ENTRIES)));
+      || ((RING_IDX_W'(u_dma.claim_idx_r - i_ring_rd) <= RING_IDX_W'(RING_ENTRIES))
+      && (RING_IDX_W'(ring_wr - i_ring_rd) <= RING_IDX_W'(u_dma.claim_idx_r - i_ring_rd))
+      && (init_r || (RING_IDX_W'(u_dma.claim_idx_r - ring_rd_r) <= RING_IDX_W'(RING_ENTRIES)))
+      && (init_r || (RING_IDX_W'(ring_wr - ring_rd_r) <= RING_IDX_W'(u_dma.claim_idx_r - ring_rd_r)))));
 `endif
 
 endmodule
