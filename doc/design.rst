@@ -237,7 +237,7 @@ The RTL is read with ``SYNTHESIS`` defined, so the assertion blocks of the RTL
 are left out and the harness states the same properties in its own form.
 Reset may be asserted again in any later cycle. Only a passing proof passes:
 a failed, undecided or timed-out run fails the target. On 8 cores the target
-takes about 50 seconds (the bounded DMA run takes most of it).
+takes about 50 seconds, most of it in the bounded DMA run.
 
 A proof by k-induction (smtbmc with Yices) is unbounded. Its induction length
 is the depth given, and the harness adds helper assertions (queue contents,
@@ -265,17 +265,17 @@ sequence up to its depth in cycles from reset and nothing beyond it.
        burst. No burst is longer than 16 beats or crosses 4 KiB. At most 32
        bursts are outstanding and the issue count agrees with the bus. A
        final descriptor is presented only when no response is owed. RING_WR
-       equals the number of final descriptors whose response has returned.
-       Every frame handed over is either claimed or dropped. The burst and
-       command queues never overflow or underflow. The packer holds no open
-       burst outside the profile phase.
+       equals the number of final descriptors whose response has returned,
+       at most two frames are claimed and not completed, a final descriptor
+       is queued only for the entry after the last completed one, and no
+       claim takes an entry that firmware has not read. Every frame handed
+       over is either claimed or dropped. The burst and command queues never
+       overflow or underflow, and the packer holds no open burst outside the
+       profile phase.
      - k-induction, length 3
-     - 1 s
+     - 7 s
    * - ``blr_dma``, full size
-     - The packer FIFO never underflows or overflows, at most two frames are
-       claimed and not completed, a final descriptor is queued only for the
-       entry after the last completed one, and no claim takes an entry that
-       firmware has not read.
+     - The packer FIFO never underflows or overflows.
      - bounded, depth 20
      - 40 s
    * - ``blr_dma_pack``, full size
@@ -311,14 +311,15 @@ timing of the transform unit. The burst and command queues of the DMA carry
 the count, flag and pointer checks of the FIFO proof in the unbounded run, and
 the packer FIFO carries them in the bounded run.
 
-The DMA ring order (two frames in flight, final descriptor queued for the
-next entry, claims behind RING_RD) is proved only to 20 cycles, which is short
-of the first final descriptor of a frame (about 140 cycles), so it is checked
-in practice by the simulation assertions. An unbounded proof needs an
-invariant that ties the fence of the first record burst, the header buffer
-and the burst queue together, and has not been written. The assumption on
-RING_RD is the one the specification places on software: it moves forward
-only, and never past RING_WR.
+The ring order rests on the fence of the first record burst of a frame: it
+issues only when no response is owed, and a frame writes its headers, and so
+reaches its final descriptor, only after that burst. The harness states this
+as helper assertions over the burst queue, the header buffer and the command
+queue. The packer FIFO is proved only to 20 cycles, because the induction that
+equates its count with the profile words of every open, queued and issued
+burst was not decided within the time limit. The assumption on RING_RD is the
+one the specification places on software: it moves forward only, and never
+past RING_WR.
 
 The following are not proved and are checked in simulation only:
 
@@ -343,7 +344,11 @@ simulator runs in every test: ``blr_fifo`` (``no_overflow``,
 ``start_when_idle``), ``blr_accum`` (``a_access_owned``,
 ``a_release_owned``, ``a_handoff_state``, ``a_done_from_accum``) and
 ``blr_fmt`` (``a_fire_when_ready``, ``a_release_held``,
-``a_transform_idle_at_end``).
+``a_transform_idle_at_end``). The retire, order and count checks of the
+accumulator and the drop release of the transform unit are not yet in the RTL
+of those units, so only the proofs check them. The check that no claim takes an unread entry
+is left to the proof, because it holds only while software keeps the RING_RD
+rule, and the register test writes RING_RD freely.
 
 Unit ports
 ----------
