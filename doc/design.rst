@@ -237,7 +237,8 @@ The RTL is read with ``SYNTHESIS`` defined, so the assertion blocks of the RTL
 are left out and the harness states the same properties in its own form.
 Reset may be asserted again in any later cycle. Only a passing proof passes:
 a failed, undecided or timed-out run fails the target. On 8 cores the target
-takes about 50 seconds, most of it in the bounded DMA run.
+takes about 35 seconds with two or more jobs, most of it in the bounded DMA
+run.
 
 A proof by k-induction (smtbmc with Yices) is unbounded. Its induction length
 is the depth given, and the harness adds helper assertions (queue contents,
@@ -273,11 +274,11 @@ sequence up to its depth in cycles from reset and nothing beyond it.
        overflow or underflow, and the packer holds no open burst outside the
        profile phase.
      - k-induction, length 3
-     - 7 s
+     - 6 s
    * - ``blr_dma``, full size
      - The packer FIFO never underflows or overflows.
      - bounded, depth 20
-     - 40 s
+     - 35 s
    * - ``blr_dma_pack``, full size
      - A closed burst stays inside its 128-byte line. The DMA proof assumes
        this and checks the packer's conditions (no word taken in the cycle of

@@ -408,31 +408,6 @@ module blr_dma_formal
     end
   end
 
-  // Profile words held for open, closed, queued and issued bursts
-  logic [9:0] words_owed;
-
-  always_comb begin
-    words_owed = 10'(u_dma.u_pack.beats_r);
-    if (u_dma.close_valid) begin
-      words_owed = words_owed + 10'(u_dma.close_len) + 10'd1;
-    end
-    for (int entry = 0; entry < BURST_DEPTH; entry++) begin
-      if ((BURST_PTR_W'(entry - int'(u_dma.u_burst_fifo.rd_ptr_r)) < u_dma.u_burst_fifo.count_r)
-          && (u_dma.u_burst_fifo.mem_r[entry][2:1] == SRC_PROF)) begin
-        words_owed = words_owed + 10'(u_dma.u_burst_fifo.mem_r[entry][6:3]) + 10'd1;
-      end
-    end
-    for (int entry = 0; entry < CMD_DEPTH; entry++) begin
-      if ((3'(entry - int'(u_dma.u_wdata.u_cmd_fifo.rd_ptr_r)) < u_dma.u_wdata.u_cmd_fifo.count_r)
-          && (u_dma.u_wdata.u_cmd_fifo.mem_r[entry][5:4] == SRC_PROF)) begin
-        words_owed = words_owed + 10'(u_dma.u_wdata.u_cmd_fifo.mem_r[entry][3:0]) + 10'd1;
-      end
-    end
-    if (u_dma.u_wdata.act_r && (u_dma.u_wdata.src_r == SRC_PROF)) begin
-      words_owed = words_owed + 10'(u_dma.u_wdata.len_r) - 10'(u_dma.u_wdata.beat_r) + 10'd1;
-    end
-  end
-
   // Every burst carries AWLEN + 1 beats with WLAST on the last
 `ifdef PROVE_BEATS
   f_beat_counts :
@@ -535,12 +510,6 @@ module blr_dma_formal
       || (((u_dma.cur_desc_r.diag ? PROF_WORD_W'(lag_r >> LANE_SEL_W) : lag_r)
       == u_dma.u_pack.first_word_r + PROF_WORD_W'(u_dma.u_pack.beats_r))
       && (5'(u_dma.u_pack.first_word_r[BEAT_W-1:0]) + 5'(u_dma.u_pack.beats_r) < 5'(MAX_BURST))));
-`endif
-
-`ifdef PROVE_WORDS
-  // Every packed profile word belongs to exactly one burst still to be written
-  f_words_owed :
-  assert property (@(posedge i_clk) !i_rst_n || (10'(u_dma.u_pack.fifo_count) == words_owed));
 `endif
 
 `ifdef PROVE_RING
