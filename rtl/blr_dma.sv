@@ -591,9 +591,9 @@ module blr_dma
   // Track the lengths of presented addresses and the responses owed on the bus
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      aw_shown_r   <= 1'b0;
-      check_wr_r   <= '0;
-      check_rd_r   <= '0;
+      aw_shown_r <= 1'b0;
+      check_wr_r <= '0;
+      check_rd_r <= '0;
       check_beat_r <= '0;
       check_owed_r <= '0;
       clear_owed_r <= 1'b0;

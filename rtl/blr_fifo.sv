@@ -89,8 +89,7 @@ module blr_fifo #(
   else $error("blr_fifo: count out of range");
 
   pointers_match_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_ptr_r == PTR_W'(rd_ptr_r + count_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_ptr_r == PTR_W'(rd_ptr_r + count_r))
   else $error("blr_fifo: pointers disagree with count");
 
   flags_match_count :
@@ -105,7 +104,7 @@ module blr_fifo #(
   logic track_pop;
   logic track_start;
 
-  assign track_pop = track_valid_r && i_pop && (track_ahead_r == '0);
+  assign track_pop   = track_valid_r && i_pop && (track_ahead_r == '0);
   assign track_start = i_push && (!track_valid_r || track_pop);
 
   always_ff @(posedge i_clk) begin
