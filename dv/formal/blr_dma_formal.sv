@@ -142,7 +142,7 @@ module blr_dma_formal
 
   // Profile words of each beam come in lag order from lag 0, beams in order
   logic [BEAM_W-1:0] beam_r;
-  logic [LAG_W-1:0] lag_r;
+  logic [ LAG_W-1:0] lag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || claim) begin
@@ -346,7 +346,7 @@ module blr_dma_formal
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || claim) begin
       fenced_loaded_r <= 1'b0;
-      fence_pushed_r <= 1'b0;
+      fence_pushed_r  <= 1'b0;
     end else begin
       if (u_dma.aw_load && fence_pushed_r && (u_dma.u_burst_fifo.rd_ptr_r == fence_entry_r)) begin
         fenced_loaded_r <= 1'b1;
@@ -354,7 +354,7 @@ module blr_dma_formal
       if (u_dma.burst_push && u_dma.burst_in.fence
           && ((u_dma.burst_in.src == SRC_PROF) || (u_dma.burst_in.src == SRC_HDR))) begin
         fence_pushed_r <= 1'b1;
-        fence_entry_r <= u_dma.u_burst_fifo.wr_ptr_r;
+        fence_entry_r  <= u_dma.u_burst_fifo.wr_ptr_r;
       end
     end
   end
@@ -468,12 +468,10 @@ module blr_dma_formal
   // At most 32 bursts outstanding
 `ifdef PROVE_OUTSTANDING
   f_issue_count :
-  assert property (@(posedge i_clk) !i_rst_n
-      || (8'(u_dma.aw_count_r) == 8'(owed_r) + 8'(awvalid)));
+  assert property (@(posedge i_clk) !i_rst_n || (8'(u_dma.aw_count_r) == 8'(owed_r) + 8'(awvalid)));
 
   f_outstanding_limit :
-  assert property (@(posedge i_clk) !i_rst_n
-      || (8'(owed_r) + 8'(awvalid) <= 8'(MAX_OUTSTANDING)));
+  assert property (@(posedge i_clk) !i_rst_n || (8'(owed_r) + 8'(awvalid) <= 8'(MAX_OUTSTANDING)));
 `endif
 
   // The final descriptor issues only with no response owed
@@ -595,12 +593,12 @@ bind blr_dma_formal.u_dma.u_burst_fifo blr_fifo_props #(
     .COUNT_W(COUNT_W),
     .PTR_W  (PTR_W)
 ) u_fifo_props (
-    .i_clk  (i_clk),
+    .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_push (i_push),
-    .i_pop  (i_pop),
+    .i_push(i_push),
+    .i_pop(i_pop),
     .empty_r(empty_r),
-    .full_r (full_r),
+    .full_r(full_r),
     .count_r(count_r),
     .wr_ptr_r(wr_ptr_r),
     .rd_ptr_r(rd_ptr_r)
@@ -611,12 +609,12 @@ bind blr_dma_formal.u_dma.u_burst_fifo blr_fifo_props #(
     .COUNT_W(COUNT_W),
     .PTR_W  (PTR_W)
 ) u_fifo_props (
-    .i_clk  (i_clk),
+    .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_push (i_push),
-    .i_pop  (i_pop),
+    .i_push(i_push),
+    .i_pop(i_pop),
     .empty_r(empty_r),
-    .full_r (full_r),
+    .full_r(full_r),
     .count_r(count_r),
     .wr_ptr_r(wr_ptr_r),
     .rd_ptr_r(rd_ptr_r)
@@ -629,12 +627,12 @@ bind blr_dma_formal.u_dma.u_wdata.u_cmd_fifo blr_fifo_props #(
     .COUNT_W(COUNT_W),
     .PTR_W  (PTR_W)
 ) u_fifo_props (
-    .i_clk  (i_clk),
+    .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_push (i_push),
-    .i_pop  (i_pop),
+    .i_push(i_push),
+    .i_pop(i_pop),
     .empty_r(empty_r),
-    .full_r (full_r),
+    .full_r(full_r),
     .count_r(count_r),
     .wr_ptr_r(wr_ptr_r),
     .rd_ptr_r(rd_ptr_r)
@@ -645,12 +643,12 @@ bind blr_dma_formal.u_dma.u_wdata.u_cmd_fifo blr_fifo_props #(
     .COUNT_W(COUNT_W),
     .PTR_W  (PTR_W)
 ) u_fifo_props (
-    .i_clk  (i_clk),
+    .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_push (i_push),
-    .i_pop  (i_pop),
+    .i_push(i_push),
+    .i_pop(i_pop),
     .empty_r(empty_r),
-    .full_r (full_r),
+    .full_r(full_r),
     .count_r(count_r),
     .wr_ptr_r(wr_ptr_r),
     .rd_ptr_r(rd_ptr_r)
@@ -663,12 +661,12 @@ bind blr_dma_formal.u_dma.u_pack.u_fifo blr_fifo_props #(
     .COUNT_W(COUNT_W),
     .PTR_W  (PTR_W)
 ) u_fifo_props (
-    .i_clk  (i_clk),
+    .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_push (i_push),
-    .i_pop  (i_pop),
+    .i_push(i_push),
+    .i_pop(i_pop),
     .empty_r(empty_r),
-    .full_r (full_r),
+    .full_r(full_r),
     .count_r(count_r),
     .wr_ptr_r(wr_ptr_r),
     .rd_ptr_r(rd_ptr_r)

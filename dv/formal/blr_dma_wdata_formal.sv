@@ -33,27 +33,27 @@ module blr_dma_wdata_formal
   logic wvalid;
 
   blr_dma_wdata u_wdata (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_cmd_push  (i_cmd_push),
-      .i_cmd       (i_cmd),
-      .o_cmd_full  (cmd_full),
-      .i_hdr_load  (i_hdr_load),
-      .i_hdr       (i_hdr),
-      .i_hdr_clip  (i_hdr_clip),
-      .i_diag      (i_diag),
-      .i_clear_desc(i_clear_desc),
-      .i_final_desc(i_final_desc),
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cmd_push   (i_cmd_push),
+      .i_cmd        (i_cmd),
+      .o_cmd_full   (cmd_full),
+      .i_hdr_load   (i_hdr_load),
+      .i_hdr        (i_hdr),
+      .i_hdr_clip   (i_hdr_clip),
+      .i_diag       (i_diag),
+      .i_clear_desc (i_clear_desc),
+      .i_final_desc (i_final_desc),
       .i_final_error(i_final_error),
-      .o_prof_pop  (prof_pop),
-      .i_prof_head (i_prof_head),
-      .o_done      (done),
-      .o_done_src  (done_src),
-      .o_axi_wdata (wdata),
-      .o_axi_wstrb (wstrb),
-      .o_axi_wlast (wlast),
-      .o_axi_wvalid(wvalid),
-      .i_axi_wready(i_axi_wready)
+      .o_prof_pop   (prof_pop),
+      .i_prof_head  (i_prof_head),
+      .o_done       (done),
+      .o_done_src   (done_src),
+      .o_axi_wdata  (wdata),
+      .o_axi_wstrb  (wstrb),
+      .o_axi_wlast  (wlast),
+      .o_axi_wvalid (wvalid),
+      .i_axi_wready (i_axi_wready)
   );
 
   // Start in reset

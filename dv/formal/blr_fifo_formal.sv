@@ -62,7 +62,7 @@ module blr_fifo_formal #(
   logic track_pop;
 
   assign track_start = i_push && i_pick && !tracking_r;
-  assign track_pop = tracking_r && i_pop && (track_ahead_r == '0);
+  assign track_pop   = tracking_r && i_pop && (track_ahead_r == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -93,12 +93,12 @@ bind blr_fifo_formal.u_fifo blr_fifo_props #(
     .COUNT_W(COUNT_W),
     .PTR_W  (PTR_W)
 ) u_fifo_props (
-    .i_clk  (i_clk),
+    .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_push (i_push),
-    .i_pop  (i_pop),
+    .i_push(i_push),
+    .i_pop(i_pop),
     .empty_r(empty_r),
-    .full_r (full_r),
+    .full_r(full_r),
     .count_r(count_r),
     .wr_ptr_r(wr_ptr_r),
     .rd_ptr_r(rd_ptr_r)

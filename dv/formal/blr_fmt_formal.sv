@@ -116,7 +116,9 @@ module blr_fmt_formal
       && (!(u_fmt.prime_r || u_fmt.run_r || u_fmt.release_r) || held_r)
       && (!u_fmt.release_r || !(u_fmt.prime_r || u_fmt.run_r))
       && (!u_fmt.prime_r || !u_fmt.run_r)
-      && (drop_r == (u_fmt.release_r && !$past(u_fmt.run_r)))));
+      && (drop_r == (u_fmt.release_r && !$past(
+      u_fmt.run_r
+  )))));
 
   // Release only the set that was handed over, once
   f_release_held :
