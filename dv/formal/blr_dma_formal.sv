@@ -597,11 +597,11 @@ bind blr_dma_formal.u_dma.u_burst_fifo blr_fifo_props #(
     .i_rst_n(i_rst_n),
     .i_push(i_push),
     .i_pop(i_pop),
-    .empty_r(empty_r),
-    .full_r(full_r),
-    .count_r(count_r),
-    .wr_ptr_r(wr_ptr_r),
-    .rd_ptr_r(rd_ptr_r)
+    .i_empty(empty_r),
+    .i_full(full_r),
+    .i_count(count_r),
+    .i_wr_ptr(wr_ptr_r),
+    .i_rd_ptr(rd_ptr_r)
 );
 `elsif PROVE_QUEUES
 bind blr_dma_formal.u_dma.u_burst_fifo blr_fifo_props #(
@@ -613,11 +613,11 @@ bind blr_dma_formal.u_dma.u_burst_fifo blr_fifo_props #(
     .i_rst_n(i_rst_n),
     .i_push(i_push),
     .i_pop(i_pop),
-    .empty_r(empty_r),
-    .full_r(full_r),
-    .count_r(count_r),
-    .wr_ptr_r(wr_ptr_r),
-    .rd_ptr_r(rd_ptr_r)
+    .i_empty(empty_r),
+    .i_full(full_r),
+    .i_count(count_r),
+    .i_wr_ptr(wr_ptr_r),
+    .i_rd_ptr(rd_ptr_r)
 );
 `endif
 
@@ -631,11 +631,11 @@ bind blr_dma_formal.u_dma.u_wdata.u_cmd_fifo blr_fifo_props #(
     .i_rst_n(i_rst_n),
     .i_push(i_push),
     .i_pop(i_pop),
-    .empty_r(empty_r),
-    .full_r(full_r),
-    .count_r(count_r),
-    .wr_ptr_r(wr_ptr_r),
-    .rd_ptr_r(rd_ptr_r)
+    .i_empty(empty_r),
+    .i_full(full_r),
+    .i_count(count_r),
+    .i_wr_ptr(wr_ptr_r),
+    .i_rd_ptr(rd_ptr_r)
 );
 `elsif PROVE_QUEUES
 bind blr_dma_formal.u_dma.u_wdata.u_cmd_fifo blr_fifo_props #(
@@ -647,11 +647,11 @@ bind blr_dma_formal.u_dma.u_wdata.u_cmd_fifo blr_fifo_props #(
     .i_rst_n(i_rst_n),
     .i_push(i_push),
     .i_pop(i_pop),
-    .empty_r(empty_r),
-    .full_r(full_r),
-    .count_r(count_r),
-    .wr_ptr_r(wr_ptr_r),
-    .rd_ptr_r(rd_ptr_r)
+    .i_empty(empty_r),
+    .i_full(full_r),
+    .i_count(count_r),
+    .i_wr_ptr(wr_ptr_r),
+    .i_rd_ptr(rd_ptr_r)
 );
 `endif
 
@@ -665,10 +665,10 @@ bind blr_dma_formal.u_dma.u_pack.u_fifo blr_fifo_props #(
     .i_rst_n(i_rst_n),
     .i_push(i_push),
     .i_pop(i_pop),
-    .empty_r(empty_r),
-    .full_r(full_r),
-    .count_r(count_r),
-    .wr_ptr_r(wr_ptr_r),
-    .rd_ptr_r(rd_ptr_r)
+    .i_empty(empty_r),
+    .i_full(full_r),
+    .i_count(count_r),
+    .i_wr_ptr(wr_ptr_r),
+    .i_rd_ptr(rd_ptr_r)
 );
 `endif

@@ -195,9 +195,9 @@ bind blr_dma_wdata_formal.u_wdata.u_cmd_fifo blr_fifo_props #(
     .i_rst_n (i_rst_n),
     .i_push  (i_push),
     .i_pop   (i_pop),
-    .empty_r (empty_r),
-    .full_r  (full_r),
-    .count_r (count_r),
-    .wr_ptr_r(wr_ptr_r),
-    .rd_ptr_r(rd_ptr_r)
+    .i_empty (empty_r),
+    .i_full  (full_r),
+    .i_count (count_r),
+    .i_wr_ptr(wr_ptr_r),
+    .i_rd_ptr(rd_ptr_r)
 );

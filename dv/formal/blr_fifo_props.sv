@@ -9,32 +9,32 @@ module blr_fifo_props #(
     input logic i_rst_n,
     input logic i_push,
     input logic i_pop,
-    input logic empty_r,
-    input logic full_r,
-    input logic [COUNT_W-1:0] count_r,
-    input logic [PTR_W-1:0] wr_ptr_r,
-    input logic [PTR_W-1:0] rd_ptr_r
+    input logic i_empty,
+    input logic i_full,
+    input logic [COUNT_W-1:0] i_count,
+    input logic [PTR_W-1:0] i_wr_ptr,
+    input logic [PTR_W-1:0] i_rd_ptr
 );
 
   // Users push only with room and pop only with data
 `ifdef PROVE_QUEUES
   f_fifo_no_overflow :
-  assert property (@(posedge i_clk) !i_rst_n || !i_push || !full_r);
+  assert property (@(posedge i_clk) !i_rst_n || !i_push || !i_full);
 
   f_fifo_no_underflow :
-  assert property (@(posedge i_clk) !i_rst_n || !i_pop || !empty_r);
+  assert property (@(posedge i_clk) !i_rst_n || !i_pop || !i_empty);
 
 `endif
 
   // Count, flags and pointers agree
   f_fifo_count_in_range :
-  assert property (@(posedge i_clk) !i_rst_n || count_r <= COUNT_W'(DEPTH));
+  assert property (@(posedge i_clk) !i_rst_n || i_count <= COUNT_W'(DEPTH));
 
   f_fifo_flags_match_count :
   assert property (@(posedge i_clk) !i_rst_n
-      || ((empty_r == (count_r == '0)) && (full_r == (count_r == COUNT_W'(DEPTH)))));
+      || ((i_empty == (i_count == '0)) && (i_full == (i_count == COUNT_W'(DEPTH)))));
 
   f_fifo_pointers_match_count :
-  assert property (@(posedge i_clk) !i_rst_n || (wr_ptr_r == PTR_W'(rd_ptr_r + count_r)));
+  assert property (@(posedge i_clk) !i_rst_n || (i_wr_ptr == PTR_W'(i_rd_ptr + i_count)));
 
 endmodule

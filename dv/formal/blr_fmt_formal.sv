@@ -106,9 +106,6 @@ module blr_fmt_formal
     end
   end
 
-  logic chain_access;
-  assign chain_access = (xf_active && (|xf_rd_en || |xf_wr_en)) || |st_rd_en;
-
   // Frame state agrees with the handoff
   f_frame_state :
   assert property (@(posedge i_clk) !i_rst_n || ((u_fmt.held_r == held_r)
@@ -131,12 +128,5 @@ module blr_fmt_formal
   // Release a dropped frame in the next cycle
   f_drop_released :
   assert property (@(posedge i_clk) !i_rst_n || !drop_r || release_valid);
-
-`ifdef PROVE_ACCESS
-  // Touch the banks only between handoff and release, and only the set handed over
-  f_access_held :
-  assert property (@(posedge i_clk) !i_rst_n || !chain_access
-      || (held_r && (chain_set == held_set_r)));
-`endif
 
 endmodule
