@@ -299,16 +299,19 @@ sequence up to its depth in cycles from reset and nothing beyond it.
        offered again.
      - PDR
      - 3 s
-   * - ``blr_fmt``, full size
-     - A release names the set that was handed over and comes once, the unit
-       is ready exactly when it holds no frame, and a dropped frame is
-       released in the next cycle.
+   * - ``blr_fmt``, full size, M = 7 to 12
+     - The transform and stream ports touch the banks only between handoff
+       and release, and only the set that was handed over. A release names
+       that set and comes once, the unit is ready exactly when it holds no
+       frame, and a dropped frame is released in the next cycle.
      - k-induction, length 3
      - 1 s
 
 The abstract chain of the accumulator proof takes any offered frame and
 releases any set it holds in any later cycle, so the proof covers every
-timing of the transform unit. The burst and command queues of the DMA carry
+timing of the transform unit. The transform unit proof closes the other side:
+its helper assertions count the beams through the transform and each stream,
+so that the last output item of beam 7 implies every pass has stopped reading. The burst and command queues of the DMA carry
 the count, flag and pointer checks of the FIFO proof in the unbounded run, and
 the packer FIFO carries them in the bounded run.
 
@@ -328,8 +331,7 @@ The following are not proved and are checked in simulation only:
   transforms and three passes per beam, about ``8 x transform slot`` cycles
   with the post-processing unit ready, which is beyond the reach of a bounded
   proof at the shipped size, and the unit has no parameter that shrinks
-  ``M``. PDR did not decide that the banks are accessed only while a frame is
-  held within three minutes either.
+  ``M``.
 - GO cleared reaching idle. It needs the register unit, the sequencer and the
   whole chain, and no unit alone states it.
 
@@ -346,8 +348,8 @@ simulator runs in every test: ``blr_fifo`` (``no_overflow``,
 ``a_release_owned``, ``a_handoff_state``, ``a_done_from_accum``) and
 ``blr_fmt`` (``a_fire_when_ready``, ``a_release_held``,
 ``a_transform_idle_at_end``). The retire, order and count checks of the
-accumulator and the drop release of the transform unit are not yet in the RTL
-of those units, so only the proofs check them. The check that no claim takes an unread entry
+accumulator, and the drop release and bank access checks of the transform
+unit, are not yet in the RTL of those units, so only the proofs check them. The check that no claim takes an unread entry
 is left to the proof, because it holds only while software keeps the RING_RD
 rule, and the register test writes RING_RD freely.
 

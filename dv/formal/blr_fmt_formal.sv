@@ -117,6 +117,124 @@ module blr_fmt_formal
       u_fmt.run_r
   )))));
 
+  // Progress of the transform: beams done, the last group of a beam in flight, and the beam issuing
+  localparam int XF_IDLE = 0;
+  localparam int XF_ISSUE = 1;
+  localparam int XF_DRAIN = 2;
+
+  logic [1:0] xf_state;
+  logic [3:0] xf_markers;
+  logic xf_busy;
+  logic [4:0] xf_beams;
+
+  assign xf_state = 2'(u_fmt.u_xform.state_r);
+  assign xf_busy = u_fmt.xf_busy;
+  assign xf_markers = 4'(u_fmt.u_xform.rd_valid_r && u_fmt.u_xform.rd_last_r)
+      + 4'(u_fmt.u_xform.pipe_valid_r[0] && u_fmt.u_xform.pipe_last_r[0])
+      + 4'(u_fmt.u_xform.pipe_valid_r[1] && u_fmt.u_xform.pipe_last_r[1])
+      + 4'(u_fmt.u_xform.op_last_r) + 4'(u_fmt.u_xform.wr_last_r);
+  assign xf_beams = 5'(u_fmt.xf_done_r) + 5'(xf_markers) + 5'(xf_state == 2'(XF_ISSUE));
+
+  f_transform_progress :
+  assert property (@(posedge i_clk) !i_rst_n
+      || ((xf_markers <= 4'd1)
+      && (!u_fmt.u_xform.op_last_r || u_fmt.u_xform.op_valid_r)
+      && (!u_fmt.u_xform.wr_last_r || u_fmt.u_xform.wr_valid_r)
+      && ((xf_state == 2'(XF_IDLE)) ? ((xf_beams == 5'd0) || (xf_beams == 5'd8))
+      : (xf_beams == 5'(u_fmt.u_xform.beam_r) + 5'd1))
+      && ((xf_state != 2'(XF_IDLE)) || (!u_fmt.u_xform.rd_valid_r
+      && (u_fmt.u_xform.pipe_valid_r == '0) && !u_fmt.u_xform.op_valid_r
+      && (!u_fmt.u_xform.wr_valid_r || u_fmt.u_xform.wr_last_r)))
+      && ((xf_state != 2'(XF_DRAIN))
+      || (((u_fmt.u_xform.drain_r == 2'd3) == (u_fmt.u_xform.rd_valid_r && u_fmt.u_xform.rd_last_r))
+      && ((u_fmt.u_xform.drain_r == 2'd2)
+      == (u_fmt.u_xform.pipe_valid_r[0] && u_fmt.u_xform.pipe_last_r[0]))
+      && ((u_fmt.u_xform.drain_r == 2'd1)
+      == (u_fmt.u_xform.pipe_valid_r[1] && u_fmt.u_xform.pipe_last_r[1]))
+      && ((u_fmt.u_xform.drain_r == 2'd0) == u_fmt.u_xform.op_last_r)
+      && ((u_fmt.u_xform.drain_r == 2'd3) || !u_fmt.u_xform.rd_valid_r)
+      && ((u_fmt.u_xform.drain_r >= 2'd2) || !u_fmt.u_xform.pipe_valid_r[0])
+      && ((u_fmt.u_xform.drain_r >= 2'd1) || !u_fmt.u_xform.pipe_valid_r[1])))
+      && ((xf_state != 2'(XF_ISSUE)) || (!(u_fmt.u_xform.rd_valid_r && u_fmt.u_xform.rd_last_r)
+      && !(u_fmt.u_xform.pipe_valid_r[0] && u_fmt.u_xform.pipe_last_r[0])
+      && !(u_fmt.u_xform.pipe_valid_r[1] && u_fmt.u_xform.pipe_last_r[1])
+      && !u_fmt.u_xform.op_last_r && (u_fmt.u_xform.pass_r <= u_fmt.u_xform.pass_last_r)
+      && (u_fmt.u_xform.group_r <= u_fmt.u_xform.group_last_r)))
+      && ((xf_state == 2'(XF_ISSUE))
+      || ((u_fmt.u_xform.pass_r == '0) && (u_fmt.u_xform.group_r == '0)))
+      && ((xf_state == 2'(XF_IDLE)) || ((u_fmt.m_r >= M_W'(M_MIN)) && (u_fmt.m_r <= M_W'(M_LIMIT))
+      && (u_fmt.u_xform.pass_last_r == u_fmt.m_r - 1'b1)
+      && (12'(u_fmt.u_xform.group_last_r) == (12'd1 << (u_fmt.m_r - 4'd3)) - 12'd1)))
+      && (xf_state != 2'd3)));
+
+  // Progress of the streams, each beam in order behind the stage before
+  logic [2:0][3:0] stream_started;
+  logic [2:0][3:0] stream_done;
+  logic [2:0] stream_busy;
+  logic [2:0] stream_clean;
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      stream_started[stream] = 4'(u_fmt.started_r[stream]);
+      stream_busy[stream] = u_fmt.stream_busy[stream];
+      stream_done[stream] = stream_started[stream] - 4'(stream_busy[stream]);
+    end
+    stream_clean[0] = (!u_fmt.g_stream[0].u_stream.busy_r || (4'(u_fmt.g_stream[0].u_stream.beam_r) + 4'd1 == stream_started[0]))
+        && (!(u_fmt.g_stream[0].u_stream.pipe_valid_r[0] && u_fmt.g_stream[0].u_stream.pipe_last_r[0]) || !u_fmt.g_stream[0].u_stream.busy_r
+        || (4'(u_fmt.g_stream[0].u_stream.pipe_beam_r[0]) + 4'd1 != stream_started[0]))
+        && (!u_fmt.g_stream[0].u_stream.pipe_valid_r[0] || (4'(u_fmt.g_stream[0].u_stream.pipe_beam_r[0]) + 4'd1 == stream_started[0])
+        || (4'(u_fmt.g_stream[0].u_stream.pipe_beam_r[0]) + 4'd2 == stream_started[0]))
+        && (!(u_fmt.g_stream[0].u_stream.pipe_valid_r[1] && u_fmt.g_stream[0].u_stream.pipe_last_r[1]) || !u_fmt.g_stream[0].u_stream.busy_r
+        || (4'(u_fmt.g_stream[0].u_stream.pipe_beam_r[1]) + 4'd1 != stream_started[0]))
+        && (!u_fmt.g_stream[0].u_stream.pipe_valid_r[1] || (4'(u_fmt.g_stream[0].u_stream.pipe_beam_r[1]) + 4'd1 == stream_started[0])
+        || (4'(u_fmt.g_stream[0].u_stream.pipe_beam_r[1]) + 4'd2 == stream_started[0]));
+    stream_clean[1] = (!u_fmt.g_stream[1].u_stream.busy_r || (4'(u_fmt.g_stream[1].u_stream.beam_r) + 4'd1 == stream_started[1]))
+        && (!(u_fmt.g_stream[1].u_stream.pipe_valid_r[0] && u_fmt.g_stream[1].u_stream.pipe_last_r[0]) || !u_fmt.g_stream[1].u_stream.busy_r
+        || (4'(u_fmt.g_stream[1].u_stream.pipe_beam_r[0]) + 4'd1 != stream_started[1]))
+        && (!u_fmt.g_stream[1].u_stream.pipe_valid_r[0] || (4'(u_fmt.g_stream[1].u_stream.pipe_beam_r[0]) + 4'd1 == stream_started[1])
+        || (4'(u_fmt.g_stream[1].u_stream.pipe_beam_r[0]) + 4'd2 == stream_started[1]))
+        && (!(u_fmt.g_stream[1].u_stream.pipe_valid_r[1] && u_fmt.g_stream[1].u_stream.pipe_last_r[1]) || !u_fmt.g_stream[1].u_stream.busy_r
+        || (4'(u_fmt.g_stream[1].u_stream.pipe_beam_r[1]) + 4'd1 != stream_started[1]))
+        && (!u_fmt.g_stream[1].u_stream.pipe_valid_r[1] || (4'(u_fmt.g_stream[1].u_stream.pipe_beam_r[1]) + 4'd1 == stream_started[1])
+        || (4'(u_fmt.g_stream[1].u_stream.pipe_beam_r[1]) + 4'd2 == stream_started[1]));
+    stream_clean[2] = (!u_fmt.g_stream[2].u_stream.busy_r || (4'(u_fmt.g_stream[2].u_stream.beam_r) + 4'd1 == stream_started[2]))
+        && (!(u_fmt.g_stream[2].u_stream.pipe_valid_r[0] && u_fmt.g_stream[2].u_stream.pipe_last_r[0]) || !u_fmt.g_stream[2].u_stream.busy_r
+        || (4'(u_fmt.g_stream[2].u_stream.pipe_beam_r[0]) + 4'd1 != stream_started[2]))
+        && (!u_fmt.g_stream[2].u_stream.pipe_valid_r[0] || (4'(u_fmt.g_stream[2].u_stream.pipe_beam_r[0]) + 4'd1 == stream_started[2])
+        || (4'(u_fmt.g_stream[2].u_stream.pipe_beam_r[0]) + 4'd2 == stream_started[2]))
+        && (!(u_fmt.g_stream[2].u_stream.pipe_valid_r[1] && u_fmt.g_stream[2].u_stream.pipe_last_r[1]) || !u_fmt.g_stream[2].u_stream.busy_r
+        || (4'(u_fmt.g_stream[2].u_stream.pipe_beam_r[1]) + 4'd1 != stream_started[2]))
+        && (!u_fmt.g_stream[2].u_stream.pipe_valid_r[1] || (4'(u_fmt.g_stream[2].u_stream.pipe_beam_r[1]) + 4'd1 == stream_started[2])
+        || (4'(u_fmt.g_stream[2].u_stream.pipe_beam_r[1]) + 4'd2 == stream_started[2]));
+  end
+
+  f_stream_progress :
+  assert property (@(posedge i_clk) !i_rst_n
+      || ((stream_clean == 3'b111)
+      && (stream_started[0] <= 4'd8) && (stream_started[1] <= 4'd8) && (stream_started[2] <= 4'd8)
+      && ((stream_started[0] != '0) || !stream_busy[0])
+      && ((stream_started[1] != '0) || !stream_busy[1])
+      && ((stream_started[2] != '0) || !stream_busy[2])
+      && (u_fmt.diag_r ? ((stream_started[0] == '0) && (stream_started[1] == '0)
+      && (xf_state == 2'(XF_IDLE)) && !xf_busy && (u_fmt.xf_done_r == '0))
+      : ((stream_started[0] <= 4'(u_fmt.xf_done_r)) && (stream_started[1] <= stream_done[0])
+      && (stream_started[2] <= stream_done[1])))));
+
+  // Nothing runs outside a frame
+  f_quiet_outside_frame :
+  assert property (@(posedge i_clk) !i_rst_n
+      || ((u_fmt.run_r || (u_fmt.prime_r && !u_fmt.diag_r) || (!xf_busy && (stream_busy == '0)))
+      && (!u_fmt.prime_r || ((stream_started == '0) && (u_fmt.xf_done_r == '0) && !xf_busy
+      && (xf_state == 2'(XF_IDLE))))
+      && (u_fmt.run_r || u_fmt.prime_r || (u_fmt.xf_done_r == '0) || (u_fmt.xf_done_r == 4'd8))
+      && ((u_fmt.xf_done_r != 4'd8) || ((xf_state == 2'(XF_IDLE)) && (xf_markers == '0)))));
+
+  // Touch the banks only between handoff and release, and only the set handed over
+  f_access_held :
+  assert property (@(posedge i_clk) !i_rst_n
+      || !((xf_active && (|xf_rd_en || |xf_wr_en)) || |st_rd_en)
+      || (held_r && (chain_set == held_set_r)));
+
   // Release only the set that was handed over, once
   f_release_held :
   assert property (@(posedge i_clk) !i_rst_n || !release_valid
