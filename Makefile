@@ -196,3 +196,6 @@ synth-unit-%:
 
 mutants:
 	@PYTHON=$(PYTHON) dv/mutants/run.sh
+
+# Formal proofs
+include dv/formal/formal.mk
