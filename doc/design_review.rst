@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. A second reading of the plan added DR10 to
-DR14. Each row gives the failing case, its severity, the fix now in the
+DR14. The change to a clock timebase (DR11) was reviewed the same way before
+its RTL was written, which added TB1 to TB7. Each row gives the failing case, its severity, the fix now in the
 specification and the test or run that covers it. A row marked open has no
 covering test or run yet. The names are runs of ``make test``.
 
@@ -54,8 +55,8 @@ covering test or run yet. The names are runs of ``make test``.
    * - DR8
      - The bank lanes had no matching macro in the PDK, whose only 1R1W macros are register files of 32 x 46, 64 x 64 and 128 x 64.
      - medium
-     - A 512 x 40 lane maps to four 128 x 64 register files behind the RAM wrapper, with an extra read-mux stage.
-     - ``make synth`` (512 register-file macros). The reduced-size layout run is open.
+     - A 512 x 40 lane maps to four 128 x 64 register files behind the RAM wrapper, with an extra read-mux stage. ``M_MAX`` sizes the lanes, so the reduced build with ``M_MAX`` = 10 has one 128 x 64 register file per lane.
+     - ``make synth`` (512 register-file macros), ``make synth-m10`` (128), ``make pnr`` (reduced-size layout), ``fmtmacro-back_to_back`` and the ``m10-`` runs on the macro models
    * - DR9
      - Sixteen outstanding bursts could not cover 256-cycle write responses at full rate.
      - medium
@@ -69,8 +70,8 @@ covering test or run yet. The names are runs of ``make test``.
    * - DR11
      - A gap in ADC valid pauses the code but not the light in flight, so returns after the gap land one lag early.
      - medium
-     - None yet. The timebase counts valid samples, and a valid cadence monitor is not built.
-     - open
+     - Timing counts clock cycles while the block runs. Valid bits travel with the samples through the delay lines, and a frame whose receive window holds a cycle without valid is discarded before the chain, counted in GAPS and flagged in STATUS.GAP and IRQ_STATUS.GAP. The scene of the testbench delays returns by clock cycles and drives junk data in every cycle without valid.
+     - ``time-dr11_target`` (m = 12, D = 1, target 3,000 cycles away, one gap in mid-frame, later frames exact), ``time-random_gaps`` (target condition), ``time-valid_low_frames``, ``full-adc_gaps``, ``unit-ingest``
    * - DR12
      - A reused ring entry kept the previous frame's valid descriptor while new data was written, and a failed final descriptor write left it in place over new data.
      - high
@@ -86,3 +87,38 @@ covering test or run yet. The names are runs of ``make test``.
      - medium
      - The noise and the threshold are specified on the truncated mean ``mean_t`` and ``noise_t``, and the model computes them the same way.
      - ``corner-threshold_tie``, the model self-test ``test_model.py``
+   * - TB1
+     - GO cleared with the last frame's receive windows still open. Whether the receive side stopped with the emitter, and whether a gap in the remaining 63 cycles discarded the frame, was not stated.
+     - high
+     - The receive side runs until the last frame's windows have closed for every beam, and the rule applies in full. A stop in a guard still completes the frame before it. A discard is counted before IDLE.
+     - ``time-stop_gaps``, ``time-window_edges``
+   * - TB2
+     - The plan put the reference DMAX valid samples behind the emitter. Built that way with an emitter that steps every cycle, one gap left the reference one cycle further behind, and every later frame binned its returns one lag early with no flag.
+     - high
+     - The reference is exactly 64 cycles behind the emitter, each delay line is DMAX - DELAY[b] cycles and shifts in every cycle, and DELAY is in cycles.
+     - ``time-dr11_target`` (the frames after the discarded one are exact)
+   * - TB3
+     - A gap in a guard was said to have no effect, but with DELAY[b] up to 63 it can lie in the previous frame's window of a late beam.
+     - medium
+     - A gap has no effect only when it lies in no frame's window for any beam. Guard cycles inside the previous frame's windows still count.
+     - ``time-guard_gaps``
+   * - TB4
+     - A gap in the first cycle after one beam's window can lie in another beam's window of the same frame and in the next frame's window, so two frames can be incomplete.
+     - medium
+     - The rule is per beam and frame. A cycle in the windows of two frames makes both incomplete, and GAPS counts two.
+     - ``time-window_edges``
+   * - TB5
+     - After a DELAY change at a frame boundary, which DELAY a window used was not stated, so windows could overlap or leave a hole.
+     - medium
+     - Each frame's windows use the frame's own DELAY. Overlapping cycles belong to both frames and count as clipped in both. Cycles in the hole lie in no window.
+     - ``time-delay_overlap``
+   * - TB6
+     - The cycle in which GAPS, STATUS.GAP and IRQ_STATUS.GAP change was not stated, nor the outcome of a GAPS write that meets a discard.
+     - low
+     - All three change in one cycle, after the frame's last window cycle and at most 100 cycles after its last emitter cycle. A GAPS write that meets a discard leaves GAPS at one and STATUS.GAP set.
+     - ``time-gaps_write_race``, and the discard timing check of every gap test
+   * - TB7
+     - The rule said that the frame after a discard has no guard, but a configuration change at that boundary needs one.
+     - low
+     - The discard itself starts no guard. A configuration change at that boundary starts one as usual.
+     - ``time-guard_gaps``

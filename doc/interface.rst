@@ -86,7 +86,7 @@ Top-level parameters
      - 0 leaves out range correction; every ``p2`` mantissa and ``E2`` is then zero
    * - ``M_MAX``
      - 12
-     - largest supported code degree, reduced only for layout runs
+     - largest supported code degree, reduced only for layout runs. A build with ``M_MAX`` below 12 rejects m above ``M_MAX`` and captures at most ``2^M_MAX`` samples per beam in a diagnostic frame
 
 Reset
 ~~~~~
