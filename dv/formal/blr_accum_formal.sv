@@ -28,6 +28,7 @@ module blr_accum_formal
   logic frame_valid;
   blr_frame_t frame;
   logic overrun;
+  logic gap;
   logic idle;
 
   blr_accum u_accum (
@@ -51,6 +52,7 @@ module blr_accum_formal
       .i_release    (i_release),
       .i_release_set(i_release_set),
       .o_overrun    (overrun),
+      .o_gap        (gap),
       .o_idle       (idle)
   );
 
@@ -108,7 +110,7 @@ module blr_accum_formal
 
   always_comb begin
     in_flight = '0;
-    for (int stage = 0; stage < 4; stage++) begin
+    for (int stage = 0; stage < BANK_RD_LAT + 2; stage++) begin
       if (u_accum.stage_ctrl_r[stage].write) begin
         in_flight[u_accum.stage_ctrl_r[stage].set] = 1'b1;
       end
@@ -118,10 +120,13 @@ module blr_accum_formal
     end
   end
 
-  // Completion order of frames and the order they leave in
+  // Completion order of complete frames and the order they leave in
+  logic done;
   logic [SEQ_W-1:0] done_seq_r;
   logic [SEQ_W-1:0] fire_seq_r;
   logic [NUM_SETS-1:0][SEQ_W-1:0] set_seq_r;
+
+  assign done = u_accum.last_done_r && !u_accum.last_gap_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -129,12 +134,32 @@ module blr_accum_formal
       fire_seq_r <= '0;
       set_seq_r  <= '0;
     end else begin
-      if (u_accum.last_done_r) begin
+      if (done) begin
         done_seq_r <= done_seq_r + 1'b1;
         set_seq_r[u_accum.wr_set_r] <= done_seq_r;
       end
       if (frame_fire) begin
         fire_seq_r <= fire_seq_r + 1'b1;
+      end
+    end
+  end
+
+  // Sets whose frame was discarded, until the set starts a new frame
+  logic start;
+  logic [NUM_SETS-1:0] discarded_r;
+
+  assign start = u_accum.chip_start && u_accum.start_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      discarded_r <= '0;
+    end else begin
+      for (int set = 0; set < NUM_SETS; set++) begin
+        if (start && (u_accum.start_set == SET_W'(set))) begin
+          discarded_r[set] <= 1'b0;
+        end else if (gap && (u_accum.wr_set_r == SET_W'(set))) begin
+          discarded_r[set] <= 1'b1;
+        end
       end
     end
   end
@@ -146,9 +171,9 @@ module blr_accum_formal
   f_chain_sets_switched :
   assert property (@(posedge i_clk) !i_rst_n || ((chain_held_r & ~set_chain) == '0));
 
-  // A set goes to the chain only after its last read-modify-write has retired
+  // A set goes to the chain or is freed only after its last read-modify-write has retired
   f_no_handoff_in_flight :
-  assert property (@(posedge i_clk) !i_rst_n || ((in_flight & set_chain) == '0));
+  assert property (@(posedge i_clk) !i_rst_n || ((in_flight & (set_chain | u_accum.set_free)) == '0));
 
   f_offer_after_retire :
   assert property (@(posedge i_clk) !i_rst_n || !frame_valid || !in_flight[frame.set]);
@@ -159,6 +184,14 @@ module blr_accum_formal
 
   f_none_lost :
   assert property (@(posedge i_clk) !i_rst_n || (SEQ_W'(done_seq_r - fire_seq_r) <= SEQ_W'(NUM_SETS)));
+
+  // An incomplete frame frees its set and is never offered
+  f_discarded_free :
+  assert property (@(posedge i_clk) !i_rst_n
+      || ((discarded_r & (set_chain | ~u_accum.set_free)) == '0));
+
+  f_discarded_not_offered :
+  assert property (@(posedge i_clk) !i_rst_n || !frame_valid || !discarded_r[frame.set]);
 
   f_offer_not_held :
   assert property (@(posedge i_clk) !i_rst_n || !frame_valid || !chain_held_r[frame.set]);
