@@ -132,33 +132,43 @@ module blr_fmt_formal
   assign xf_markers = 4'(u_fmt.u_xform.rd_valid_r && u_fmt.u_xform.rd_last_r)
       + 4'(u_fmt.u_xform.pipe_valid_r[0] && u_fmt.u_xform.pipe_last_r[0])
       + 4'(u_fmt.u_xform.pipe_valid_r[1] && u_fmt.u_xform.pipe_last_r[1])
-      + 4'(u_fmt.u_xform.op_last_r) + 4'(u_fmt.u_xform.wr_last_r);
+      + 4'(u_fmt.u_xform.op_last_r) + 4'(u_fmt.u_xform.low_last_r) + 4'(u_fmt.u_xform.wr_last_r);
   assign xf_beams = 5'(u_fmt.xf_done_r) + 5'(xf_markers) + 5'(xf_state == 2'(XF_ISSUE));
+
+  // The drain counter names the stage that holds the last group of the beam
+  logic [2:0] xf_drain;
+  logic xf_drain_ok;
+
+  assign xf_drain = 3'(u_fmt.u_xform.drain_r);
+  assign xf_drain_ok = (xf_drain <= 3'd4)
+      && ((xf_drain == 3'd4) == (u_fmt.u_xform.rd_valid_r && u_fmt.u_xform.rd_last_r))
+      && ((xf_drain == 3'd3) == (u_fmt.u_xform.pipe_valid_r[0] && u_fmt.u_xform.pipe_last_r[0]))
+      && ((xf_drain == 3'd2) == (u_fmt.u_xform.pipe_valid_r[1] && u_fmt.u_xform.pipe_last_r[1]))
+      && ((xf_drain == 3'd1) == u_fmt.u_xform.op_last_r)
+      && ((xf_drain == 3'd0) == u_fmt.u_xform.low_last_r)
+      && ((xf_drain == 3'd4) || !u_fmt.u_xform.rd_valid_r)
+      && ((xf_drain >= 3'd3) || !u_fmt.u_xform.pipe_valid_r[0])
+      && ((xf_drain >= 3'd2) || !u_fmt.u_xform.pipe_valid_r[1])
+      && ((xf_drain >= 3'd1) || !u_fmt.u_xform.op_valid_r);
 
   f_transform_progress :
   assert property (@(posedge i_clk) !i_rst_n
       || ((xf_markers <= 4'd1)
       && (!u_fmt.u_xform.op_last_r || u_fmt.u_xform.op_valid_r)
+      && (!u_fmt.u_xform.low_last_r || u_fmt.u_xform.low_valid_r)
       && (!u_fmt.u_xform.wr_last_r || u_fmt.u_xform.wr_valid_r)
       && ((xf_state == 2'(XF_IDLE)) ? ((xf_beams == 5'd0) || (xf_beams == 5'd8))
       : (xf_beams == 5'(u_fmt.u_xform.beam_r) + 5'd1))
       && ((xf_state != 2'(XF_IDLE)) || (!u_fmt.u_xform.rd_valid_r
       && (u_fmt.u_xform.pipe_valid_r == '0) && !u_fmt.u_xform.op_valid_r
+      && !u_fmt.u_xform.low_valid_r
       && (!u_fmt.u_xform.wr_valid_r || u_fmt.u_xform.wr_last_r)))
-      && ((xf_state != 2'(XF_DRAIN))
-      || (((u_fmt.u_xform.drain_r == 2'd3) == (u_fmt.u_xform.rd_valid_r && u_fmt.u_xform.rd_last_r))
-      && ((u_fmt.u_xform.drain_r == 2'd2)
-      == (u_fmt.u_xform.pipe_valid_r[0] && u_fmt.u_xform.pipe_last_r[0]))
-      && ((u_fmt.u_xform.drain_r == 2'd1)
-      == (u_fmt.u_xform.pipe_valid_r[1] && u_fmt.u_xform.pipe_last_r[1]))
-      && ((u_fmt.u_xform.drain_r == 2'd0) == u_fmt.u_xform.op_last_r)
-      && ((u_fmt.u_xform.drain_r == 2'd3) || !u_fmt.u_xform.rd_valid_r)
-      && ((u_fmt.u_xform.drain_r >= 2'd2) || !u_fmt.u_xform.pipe_valid_r[0])
-      && ((u_fmt.u_xform.drain_r >= 2'd1) || !u_fmt.u_xform.pipe_valid_r[1])))
+      && ((xf_state != 2'(XF_DRAIN)) || xf_drain_ok)
       && ((xf_state != 2'(XF_ISSUE)) || (!(u_fmt.u_xform.rd_valid_r && u_fmt.u_xform.rd_last_r)
       && !(u_fmt.u_xform.pipe_valid_r[0] && u_fmt.u_xform.pipe_last_r[0])
       && !(u_fmt.u_xform.pipe_valid_r[1] && u_fmt.u_xform.pipe_last_r[1])
-      && !u_fmt.u_xform.op_last_r && (u_fmt.u_xform.pass_r <= u_fmt.u_xform.pass_last_r)
+      && !u_fmt.u_xform.op_last_r && !u_fmt.u_xform.low_last_r
+      && (u_fmt.u_xform.pass_r <= u_fmt.u_xform.pass_last_r)
       && (u_fmt.u_xform.group_r <= u_fmt.u_xform.group_last_r)))
       && ((xf_state == 2'(XF_ISSUE))
       || ((u_fmt.u_xform.pass_r == '0) && (u_fmt.u_xform.group_r == '0)))
