@@ -426,6 +426,19 @@ module blr_accum
       last_done_r |-> (set_state_r[wr_set_r] == SET_ACCUM))
   else $error("frame ended in set %0d that was not accumulating", wr_set_r);
 
+  // No write to a set that the chain owns
+  for (genvar stage = STAGE_ISSUE; stage < STAGES; stage++) begin : g_write_owned
+    a_stage_write_not_chain :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        stage_ctrl_r[stage].write |-> !o_set_chain[stage_ctrl_r[stage].set])
+    else $error("write to set %0d in stage %0d after the set went to the chain",
+                stage_ctrl_r[stage].set, stage);
+  end
+
+  a_write_not_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_en_r |-> !o_set_chain[wr_set_r])
+  else $error("write back to set %0d after the set went to the chain", wr_set_r);
+
   // Handshake
   logic frame_wait;
   assign frame_wait = o_frame_valid && !i_frame_ready;
