@@ -306,6 +306,51 @@ module blr_fmt
            == i_frame.fc.drv.win_len))
   else $error("window length disagrees with BG_LO and BG_HI");
 
+  a_drop_released :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_frame_fire && i_frame_drop |=> o_release)
+  else $error("dropped frame not released in the next cycle");
+
+  // Progress of a normal frame
+  // The output stream waits on post-processing and so on the bus, so the whole hold is bounded
+  // only while no lag stream has been held back. The transform never waits and is always bounded.
+  localparam int PROGRESS_MARGIN = 64;
+  logic [CNT_W-1:0] progress_limit;
+  logic [CNT_W-1:0] xf_cycles_r;
+  logic [CNT_W-1:0] hold_cycles_r;
+  logic lag_stalled_r;
+
+  assign progress_limit = (CNT_W'(transform_slot(m_r)) << 3) + CNT_W'(PROGRESS_MARGIN);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      xf_cycles_r <= '0;
+      hold_cycles_r <= '0;
+      lag_stalled_r <= 1'b0;
+    end else if (i_frame_fire) begin
+      xf_cycles_r <= '0;
+      hold_cycles_r <= '0;
+      lag_stalled_r <= 1'b0;
+    end else if (held_r) begin
+      if (xf_done_r != ALL_BEAMS) begin
+        xf_cycles_r <= xf_cycles_r + 1'b1;
+      end
+      hold_cycles_r <= hold_cycles_r + 1'b1;
+      if (|(o_lag_valid & ~i_lag_ready)) begin
+        lag_stalled_r <= 1'b1;
+      end
+    end
+  end
+
+  a_transform_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (held_r && !diag_r) |-> (xf_cycles_r < progress_limit))
+  else $error("transform of set %0d still running after %0d cycles", set_r, xf_cycles_r);
+
+  a_frame_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (held_r && !diag_r && !lag_stalled_r) |-> (hold_cycles_r < progress_limit))
+  else $error("set %0d still held after %0d cycles", set_r, hold_cycles_r);
+
   a_transform_idle_at_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release |-> !xf_busy)
   else $error("set released during a transform");
