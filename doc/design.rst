@@ -419,9 +419,10 @@ sequence up to its depth in cycles from reset and nothing beyond it.
      - The accumulator never reads or writes a set that is switched to the
        chain, every set the chain holds is switched to it, and no
        read-modify-write of a set is in flight once the set leaves the
-       accumulator or is offered. Frames leave in the order they completed,
-       none is lost or offered twice, and a set the chain holds is not
-       offered again.
+       accumulator, is freed or is offered. Complete frames leave in the
+       order they completed, none is lost or offered twice, and a set the
+       chain holds is not offered again. An incomplete frame frees its set
+       and is never offered.
      - PDR
      - 3 s
    * - ``blr_fmt``, full size, M = 7 to 12
@@ -456,7 +457,13 @@ The following are not proved and are checked in simulation only:
   transforms and three passes per beam, about ``8 x transform slot`` cycles
   with the post-processing unit ready, which is beyond the reach of a bounded
   proof at the shipped size, and the unit has no parameter that shrinks
-  ``M``.
+  ``M``. In simulation, ``a_transform_progress`` requires the eighth
+  transform to finish within ``8 x transform slot + 64`` cycles of the
+  handoff, and ``a_frame_progress`` requires the same of the release while
+  no lag stream has been held back. The release alone is not bounded,
+  because the output stream waits on post-processing and so on a slow bus.
+  The 64 cycles cover the handoff, the start of the transform and the drain
+  of the last pass.
 - GO cleared reaching idle. It needs the register unit, the sequencer and the
   whole chain, and no unit alone states it.
 
@@ -470,13 +477,15 @@ simulator runs in every test: ``blr_fifo`` (``no_overflow``,
 ``claim_or_drop``, ``burst_queue_room``), ``blr_dma_pack``
 (``lags_in_order``, ``no_push_when_full``, ``no_pop_when_empty``,
 ``start_when_idle``), ``blr_accum`` (``a_access_owned``,
-``a_release_owned``, ``a_handoff_state``, ``a_done_from_accum``) and
-``blr_fmt`` (``a_fire_when_ready``, ``a_release_held``,
-``a_transform_idle_at_end``). The retire, order and count checks of the
-accumulator, and the drop release and bank access checks of the transform
-unit, are not yet in the RTL of those units, so only the proofs check them. The check that no claim takes an unread entry
-is left to the proof, because it holds only while software keeps the RING_RD
-rule, and the register test writes RING_RD freely.
+``a_release_owned``, ``a_handoff_state``, ``a_done_from_accum``,
+``a_gap_not_handed_off``, ``a_gap_set_freed``, ``a_stage_write_not_chain``,
+``a_write_not_chain``) and ``blr_fmt`` (``a_fire_when_ready``,
+``a_release_held``, ``a_transform_idle_at_end``, ``a_drop_released``). The
+order and count checks of the accumulator and the bank access check of the
+transform unit are not yet in the RTL of those units, so only the proofs
+check them. The check that no claim takes an unread entry is left to the
+proof, because it holds only while software keeps the RING_RD rule, and the
+register test writes RING_RD freely.
 
 Unit ports
 ----------
