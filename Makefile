@@ -18,7 +18,9 @@ PYTEST ?= $(PYTHON) -m pytest
 
 DV := $(ROOT)/dv
 CHECK_RESULTS := $(PYTHON) $(DV)/tests/run_check.py
-PY_PATH := $(DV):$(DV)/model:$(DV)/tests
+# Keep dv/ itself off the path, because its coverage folder would hide the
+# Python package of that name from the libraries that look for it
+PY_PATH := $(DV)/model:$(DV)/tests
 
 .PHONY: all lint elab test test-model test-unit test-top test-long clean
 
@@ -118,6 +120,8 @@ $(RUNS)/corner-%/status:
 	$(call run_group,$(RUNS)/corner-$*,blr_tb_top,test_corner,$(TOP_TB_F),$(PY_PATH),test_corner\.test_$*$$,$(PARAMS_full))
 
 TOP_TB_F := $(DV)/tb/tb.f
+
+include dv/coverage/coverage.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,135 @@
+# Line, branch and cover-point coverage under Verilator, included by the top Makefile
+
+COV := $(BUILD)/coverage
+COV_MODELS := $(COV)/models
+COV_RUNS := $(COV)/runs
+COV_DIR := $(DV)/coverage
+COV_BUILD_JOBS ?= 2
+VERILATOR_COVERAGE ?= verilator_coverage
+
+# Tests that reach cover points no other test reaches
+COVER_TESTS := bus_error_descriptor reset_busy
+RUN_NAMES += $(addprefix cover-,$(COVER_TESTS))
+
+$(RUNS)/cover-%/status:
+	$(call run_group,$(RUNS)/cover-$*,blr_tb_top,test_cover,$(TOP_TB_F),$(PY_PATH),test_cover\.test_$*$$,$(PARAMS_full))
+
+# Verilator models: the three shipped builds of the top-level bench and the unit benches
+COV_MODEL_NAMES := full noecho norcorr post dma fmt
+COV_TOP_full := blr_tb_top
+COV_TOP_noecho := blr_tb_top
+COV_TOP_norcorr := blr_tb_top
+COV_TOP_post := blr_post_tb
+COV_TOP_dma := blr_dma_tb
+COV_TOP_fmt := blr_fmt_tb
+COV_LIST_full := $(TOP_TB_F)
+COV_LIST_noecho := $(TOP_TB_F)
+COV_LIST_norcorr := $(TOP_TB_F)
+COV_LIST_post := $(DV)/unit/post/tb.f
+COV_LIST_dma := $(DV)/unit/dma/tb.f
+COV_LIST_fmt := $(DV)/unit/fmt/tb.f
+COV_TOP_COVER := $(addprefix $(COV_DIR)/blr_cover_,top.sv post.sv dma.sv fmt.sv)
+COV_COVER_full := $(COV_TOP_COVER)
+COV_COVER_noecho := $(COV_TOP_COVER)
+COV_COVER_norcorr := $(COV_TOP_COVER)
+COV_COVER_post := $(COV_DIR)/blr_cover_post.sv
+COV_COVER_dma := $(COV_DIR)/blr_cover_dma.sv
+COV_COVER_fmt := $(COV_DIR)/blr_cover_fmt.sv
+COV_CLOCK_blr_tb_top := i_clk
+COV_CLOCK_blr_post_tb := clk
+COV_CLOCK_blr_dma_tb := clk
+COV_CLOCK_blr_fmt_tb := clk
+
+COV_SOURCES := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.f $(DV)/tb/* $(DV)/tb/verilator/* \
+  $(DV)/unit/*/*.sv $(DV)/unit/*/tb.f $(COV_DIR)/*.sv)
+
+COCOTB_CONFIG = $(PYTHON) -m cocotb_tools.config
+COV_LIB_DIR = $(shell $(COCOTB_CONFIG) --lib-dir)
+COV_MAIN = $(shell $(COCOTB_CONFIG) --share)/lib/verilator/verilator.cpp
+COV_PYTHON = $(shell $(PYTHON) -c 'import sys; print(sys.executable)')
+COV_GPI_USERS = $(shell $(COCOTB_CONFIG) --libpython);$(shell $(COCOTB_CONFIG) --pygpi-entry-point)
+
+# Build one model with line, branch and user coverage and assertions on.
+# The model is named Vdut and wrapped as Vtop for the cocotb main.
+$(COV_MODELS)/%/Vtop: $(COV_SOURCES)
+	@echo "coverage: building model $*"
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@$(VERILATOR) --cc --exe --build --build-jobs $(COV_BUILD_JOBS) -Mdir $(@D) \
+	  --top-module $(COV_TOP_$*) --prefix Vdut -o Vtop --vpi --timescale 1ns/1ps \
+	  --assert --coverage-line --coverage-user \
+	  -CFLAGS "-I$(DV)/tb/verilator -DBLR_TB_CLOCK=$(COV_CLOCK_$(COV_TOP_$*))" \
+	  -LDFLAGS "-Wl,-rpath,$(COV_LIB_DIR) -L$(COV_LIB_DIR) -lcocotbvpi_verilator" \
+	  $(DV)/tb/verilator/benches.vlt -F $(COV_LIST_$*) $(COV_COVER_$*) \
+	  $(PARAMS_$*) $(COV_MAIN) > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
+	@echo "coverage: model $* built"
+
+# Run one group on a model: $(1) folder, $(2) model, $(3) top level,
+# $(4) test module, $(5) python path, $(6) test filter. Every run starts from
+# its own random initial state, seeded from the run name.
+define cov_run
+@echo "coverage: $(notdir $(1)) started"
+@rm -rf $(1) && mkdir -p $(1)
+@seed=$$(( $$(printf '%s' '$(notdir $(1))' | cksum | cut -d' ' -f1) % 1000000 + 1 )); \
+  echo "coverage: model $(2), +verilator+rand+reset+2 +verilator+seed+$$seed" > $(1)/sim.log; \
+  ( cd $(1) && export COCOTB_TEST_FILTER='$(6)' COCOTB_TEST_MODULES=$(4) COCOTB_TOPLEVEL=$(3) \
+    COCOTB_RESULTS_FILE=results.xml PYGPI_PYTHON_BIN=$(COV_PYTHON) GPI_USERS="$(COV_GPI_USERS)" \
+    PYTHONPATH=$(5) && \
+    $(COV_MODELS)/$(2)/Vtop +verilator+rand+reset+2 +verilator+seed+$$seed \
+    +verilator+coverage+file+$(1)/coverage.dat ) >> $(1)/sim.log 2>&1 </dev/null; \
+  echo $$? > $(1)/status.tmp
+@mv $(1)/status.tmp $(1)/status
+@echo "coverage: $(notdir $(1)) finished, status $$(cat $(1)/status)"
+endef
+
+$(COV_RUNS)/unit-%/status: $(COV_MODELS)/%/Vtop
+	$(call cov_run,$(@D),$*,blr_$*_tb,test_$*,$(PY_PATH):$(DV)/unit/$*,.)
+
+$(COV_RUNS)/fmt-%/status: $(COV_MODELS)/fmt/Vtop
+	$(call cov_run,$(@D),fmt,blr_fmt_tb,test_fmt,$(PY_PATH):$(DV)/unit/fmt,test_fmt\.test_$*\b)
+
+$(COV_RUNS)/full-%/status: $(COV_MODELS)/full/Vtop
+	$(call cov_run,$(@D),full,blr_tb_top,test_top,$(PY_PATH),test_top\.test_$*$$)
+
+$(COV_RUNS)/noecho-%/status: $(COV_MODELS)/noecho/Vtop
+	$(call cov_run,$(@D),noecho,blr_tb_top,test_top,$(PY_PATH),test_top\.test_$*$$)
+
+$(COV_RUNS)/norcorr-%/status: $(COV_MODELS)/norcorr/Vtop
+	$(call cov_run,$(@D),norcorr,blr_tb_top,test_top,$(PY_PATH),test_top\.test_$*$$)
+
+$(COV_RUNS)/perf-%/status: $(COV_MODELS)/full/Vtop
+	$(call cov_run,$(@D),full,blr_tb_top,test_perf,$(PY_PATH),test_perf\.test_$*$$)
+
+$(COV_RUNS)/corner-%/status: $(COV_MODELS)/full/Vtop
+	$(call cov_run,$(@D),full,blr_tb_top,test_corner,$(PY_PATH),test_corner\.test_$*$$)
+
+$(COV_RUNS)/cover-%/status: $(COV_MODELS)/full/Vtop
+	$(call cov_run,$(@D),full,blr_tb_top,test_cover,$(PY_PATH),test_cover\.test_$*$$)
+
+COV_RUN_DIRS = $(addprefix $(COV_RUNS)/,$(RUN_NAMES))
+
+.PHONY: coverage coverage-runs coverage-report
+
+# Every test of make test, then the test summary and the coverage report
+coverage:
+	@rm -rf $(COV_RUNS) $(COV)/report
+	@$(MAKE) --no-print-directory $(addprefix $(COV_MODELS)/,$(addsuffix /Vtop,$(COV_MODEL_NAMES)))
+	@$(MAKE) --no-print-directory coverage-runs
+	@$(MAKE) --no-print-directory coverage-report
+
+coverage-runs: $(addsuffix /status,$(COV_RUN_DIRS))
+
+# The report fails on a failed test, a missing or unparsed file, a stale
+# exclusion or a cover point never hit. A line or branch figure below the
+# target is printed as a known issue and fails nothing.
+coverage-report:
+	@mkdir -p $(COV)/report
+	@tests=0; $(CHECK_RESULTS) --known $(DV)/known_issues.txt $(COV_RUN_DIRS) || tests=1; \
+	  report=0; $(PYTHON) $(COV_DIR)/report.py --exclusions $(COV_DIR)/exclusions.txt \
+	    --out $(COV)/report/summary.txt $(COV_RUN_DIRS) || report=$$?; \
+	  $(VERILATOR_COVERAGE) --write $(COV)/report/merged.dat \
+	    $(wildcard $(addsuffix /coverage.dat,$(COV_RUN_DIRS))) && \
+	  $(VERILATOR_COVERAGE) --annotate $(COV)/report/annotated --annotate-min 1 \
+	    $(COV)/report/merged.dat > /dev/null || report=1; \
+	  if [ $$tests -ne 0 ]; then echo "coverage: a test failed under Verilator"; exit 1; fi; \
+	  if [ $$report -eq 2 ]; then echo "coverage: target missed, a known issue"; \
+	  elif [ $$report -ne 0 ]; then exit 1; fi
