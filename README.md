@@ -53,6 +53,7 @@ record layout in `sw/blr_regs.h`.
 make lint           # Verilator -Wall and slang on every build
 make elab           # synthesis lint: no latch, loop, undriven or multiply driven net
 make -j8 test       # reference model self-tests, unit and top-level tests, then a summary
+make -j8 coverage   # the same tests under Verilator: line, branch and cover-point coverage
 make mutants        # planted one-line faults against the tests
 make synth          # full-size synthesis for ASAP7 at the slow corner, 450 MHz
 ```
