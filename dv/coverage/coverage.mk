@@ -107,14 +107,16 @@ $(COV_RUNS)/cover-%/status: $(COV_MODELS)/full/Vtop
 
 COV_RUN_DIRS = $(addprefix $(COV_RUNS)/,$(RUN_NAMES))
 
-.PHONY: coverage coverage-runs coverage-report
+.PHONY: coverage coverage-models coverage-runs coverage-report
 
-# Every test of make test, then the test summary and the coverage report
+# Every test of make test, then the test summary and the coverage report.
+# Each run waits only for its own model, so the long runs start early.
 coverage:
 	@rm -rf $(COV_RUNS) $(COV)/report
-	@$(MAKE) --no-print-directory $(addprefix $(COV_MODELS)/,$(addsuffix /Vtop,$(COV_MODEL_NAMES)))
 	@$(MAKE) --no-print-directory coverage-runs
 	@$(MAKE) --no-print-directory coverage-report
+
+coverage-models: $(addprefix $(COV_MODELS)/,$(addsuffix /Vtop,$(COV_MODEL_NAMES)))
 
 coverage-runs: $(addsuffix /status,$(COV_RUN_DIRS))
 
@@ -124,7 +126,7 @@ coverage-runs: $(addsuffix /status,$(COV_RUN_DIRS))
 coverage-report:
 	@mkdir -p $(COV)/report
 	@tests=0; $(CHECK_RESULTS) --known $(DV)/known_issues.txt $(COV_RUN_DIRS) || tests=1; \
-	  report=0; $(PYTHON) $(COV_DIR)/report.py --exclusions $(COV_DIR)/exclusions.txt \
+	  report=0; $(PYTHON) $(COV_DIR)/report.py --exclusions $(COV_DIR)/exclusions.txt --rtl $(ROOT)/rtl \
 	    --out $(COV)/report/summary.txt $(COV_RUN_DIRS) || report=$$?; \
 	  $(VERILATOR_COVERAGE) --write $(COV)/report/merged.dat \
 	    $(wildcard $(addsuffix /coverage.dat,$(COV_RUN_DIRS))) && \

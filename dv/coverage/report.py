@@ -111,26 +111,38 @@ class Figures:
 
 
 class Exclusions:
-    """Points left out of the figures, each with its reason."""
+    """Points left out of the figures, each found by the text of its first
+    line and given with its reason."""
 
-    def __init__(self, path):
+    def __init__(self, path, rtl):
         self.rules = []
+        self.sources = {}
         with open(path) as listing:
             for number, text in enumerate(listing, start=1):
                 text = text.strip()
                 if not text or text.startswith("#"):
                     continue
-                match = re.fullmatch(r"(blr_\w+\.sv):(\d+)(?:-(\d+))?(?::(\w+))?\s+(\S.*)", text)
+                match = re.fullmatch(r'(blr_\w+\.sv)\s+"([^"]+)"(?::(\w+))?\s+(\S.*)', text)
                 if not match:
-                    raise ReportError(f"{path}:{number}: not FILE:LINE[-LAST][:ARM] REASON")
-                name, first, last, arm, reason = match.groups()
-                self.rules.append({"where": f"{path}:{number}", "file": name, "first": int(first),
-                                   "last": int(last or first), "arm": arm, "reason": reason, "used": 0})
+                    raise ReportError(f'{path}:{number}: not FILE "TEXT"[:ARM] REASON')
+                name, anchor, arm, reason = match.groups()
+                source = os.path.join(rtl, name)
+                if name not in self.sources:
+                    try:
+                        with open(source) as rtl_file:
+                            self.sources[name] = rtl_file.read().splitlines()
+                    except OSError as exc:
+                        raise ReportError(f"{path}:{number}: {exc}")
+                self.rules.append({"where": f"{path}:{number}", "file": name, "anchor": anchor, "arm": arm,
+                                   "reason": reason, "used": 0})
 
     def match(self, point):
         name, line, _, _, comment, _ = point
         for rule in self.rules:
-            if rule["file"] == name and rule["first"] <= line <= rule["last"] and rule["arm"] in (None, comment):
+            if rule["file"] != name or rule["arm"] not in (None, comment):
+                continue
+            lines = self.sources[name]
+            if line <= len(lines) and rule["anchor"] in lines[line - 1]:
                 rule["used"] += 1
                 return True
         return False
@@ -153,6 +165,7 @@ def main():
     parser.add_argument("runs", nargs="+", help="run folders, each holding coverage.dat")
     parser.add_argument("--exclusions", required=True, help="listing of excluded points with reasons")
     parser.add_argument("--out", required=True, help="file for the full report with every missed point")
+    parser.add_argument("--rtl", required=True, help="folder of the shipped RTL, for the exclusions")
     args = parser.parse_args()
 
     out = []
@@ -166,7 +179,7 @@ def main():
     merged = Figures()
     builds = collections.OrderedDict((name, Figures()) for name, _ in BUILDS)
     try:
-        exclusions = Exclusions(args.exclusions)
+        exclusions = Exclusions(args.exclusions, args.rtl)
         for run in args.runs:
             path = os.path.join(run, "coverage.dat")
             if not os.path.isfile(path):
