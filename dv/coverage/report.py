@@ -245,15 +245,14 @@ def main():
         problems.append(f"cover point {label} never hit")
 
     status = EXIT_PASS
+    for what, value in (("line", line_pct), ("branch", branch_pct)):
+        if value < TARGET:
+            say(f"KNOWN {what} coverage {value:.1f} % is below the target of {TARGET:.0f} %")
+            status = EXIT_MISSED
     for problem in problems:
         say(f"PROBLEM {problem}")
     if problems:
         status = EXIT_FAIL
-    else:
-        for what, value in (("line", line_pct), ("branch", branch_pct)):
-            if value < TARGET:
-                say(f"KNOWN {what} coverage {value:.1f} % is below the target of {TARGET:.0f} %")
-                status = EXIT_MISSED
     say(f"coverage: lines {line_pct:.1f} %, branches {branch_pct:.1f} %, "
         f"{len(labels) - len(unhit)} of {len(labels)} cover points hit, "
         + {EXIT_PASS: "target met", EXIT_FAIL: "failed", EXIT_MISSED: "target missed"}[status])
