@@ -15,7 +15,8 @@ module blr_cover_top
 );
 
   localparam logic [AXIL_ADDR_W-3:0] WORD_STATUS = REG_STATUS[AXIL_ADDR_W-1:2];
-  localparam logic [AXIL_ADDR_W-3:0] WORD_GAPS = 10'h007;
+  localparam logic [AXIL_ADDR_W-1:0] GAPS_OFFSET = 12'h01C;
+  localparam logic [AXIL_ADDR_W-3:0] WORD_GAPS = GAPS_OFFSET[AXIL_ADDR_W-1:2];
   localparam logic [AXIL_ADDR_W-3:0] WORD_IRQ_STATUS = REG_IRQ_STATUS[AXIL_ADDR_W-1:2];
   localparam int STATUS_GAP = 5;
   localparam int IRQ_GAP = 6;
