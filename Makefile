@@ -21,7 +21,9 @@ PYTEST ?= $(PYTHON) -m pytest
 
 DV := $(ROOT)/dv
 CHECK_RESULTS := $(PYTHON) $(DV)/tests/run_check.py
-PY_PATH := $(DV):$(DV)/model:$(DV)/tests
+# Keep dv/ itself off the path, because its coverage folder would hide the
+# Python package of that name from the libraries that look for it
+PY_PATH := $(DV)/model:$(DV)/tests
 
 .PHONY: all lint elab test test-model test-unit test-top test-long test-sweep-long clean
 
@@ -162,6 +164,8 @@ $(RUNS)/time-%/status:
 $(addprefix $(RUNS)/,$(addsuffix /status,$(filter-out fmt-%,$(LONG_RUNS)))): export BLR_REGISTER_PAUSES := 0.25
 
 TOP_TB_F := $(DV)/tb/tb.f
+
+include dv/coverage/coverage.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -388,6 +388,8 @@ class Bench:
                     accepted = int(dut.prof_ready.value)
                     await RisingEdge(dut.clk)
                     if self.abort:
+                        # Drop valid, so that an item taken in this edge is not offered again
+                        dut.prof_valid.value = 0
                         return
                     if accepted:
                         break
@@ -419,6 +421,7 @@ class Bench:
                 accepted = int(dut.hdr_ready.value)
                 await RisingEdge(dut.clk)
                 if self.abort:
+                    dut.hdr_valid.value = 0
                     return
                 if accepted:
                     break
