@@ -98,10 +98,10 @@ module blr_cover_ingest
 (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_ref_valid,
     input blr_frame_cfg_t i_ref_cfg,
     input logic accum,
-    input logic [NUM_BEAMS-1:0][ADC_W-1:0] sample_r
+    // Delayed line words, the valid bit above the sample
+    input logic [NUM_BEAMS-1:0][ADC_W:0] sample
 );
 
   localparam int RUN_W = 16;
@@ -118,7 +118,7 @@ module blr_cover_ingest
       if (!i_rst_n) begin
         run_r[b] <= '0;
       end else if (accum) begin
-        if (sample_r[b] != ADC_W'(ADC_MAX)) begin
+        if (sample[b] != {1'b1, ADC_W'(ADC_MAX)}) begin
           run_r[b] <= '0;
         end else if (run_r[b] != '1) begin
           run_r[b] <= run_r[b] + RUN_W'(1);
@@ -129,7 +129,7 @@ module blr_cover_ingest
 
   always_comb begin
     for (int b = 0; b < NUM_BEAMS; b++) begin
-      whole_period[b] = i_ref_valid && (period_len != '0) && (run_r[b] >= period_len);
+      whole_period[b] = accum && (period_len != '0) && (run_r[b] >= period_len);
     end
   end
 
@@ -137,7 +137,7 @@ module blr_cover_ingest
   cover property (@(posedge i_clk) disable iff (!i_rst_n) |whole_period);
 
   cov_reset_busy_ingest :
-  cover property (@(posedge i_clk) $past(i_rst_n) && !i_rst_n && i_ref_valid);
+  cover property (@(posedge i_clk) $past(i_rst_n) && !i_rst_n && $past(accum));
 
 endmodule
 
@@ -291,10 +291,9 @@ bind blr_seq blr_cover_seq u_cover (
 bind blr_ingest blr_cover_ingest u_cover (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
-    .i_ref_valid (i_ref_valid),
     .i_ref_cfg   (i_ref_cfg),
     .accum       (accum),
-    .sample_r    (sample_r)
+    .sample      (sample)
 );
 
 bind blr_accum blr_cover_accum u_cover (

@@ -15,19 +15,21 @@ $(RUNS)/cover-%/status:
 	$(call run_group,$(RUNS)/cover-$*,blr_tb_top,test_cover,$(TOP_TB_F),$(PY_PATH),test_cover\.test_$*$$,$(PARAMS_full))
 
 # Verilator models: the three shipped builds of the top-level bench and the unit benches
-COV_MODEL_NAMES := full noecho norcorr post dma fmt
+COV_MODEL_NAMES := full noecho norcorr post dma fmt ingest
 COV_TOP_full := blr_tb_top
 COV_TOP_noecho := blr_tb_top
 COV_TOP_norcorr := blr_tb_top
 COV_TOP_post := blr_post_tb
 COV_TOP_dma := blr_dma_tb
 COV_TOP_fmt := blr_fmt_tb
+COV_TOP_ingest := blr_ingest_tb
 COV_LIST_full := $(TOP_TB_F)
 COV_LIST_noecho := $(TOP_TB_F)
 COV_LIST_norcorr := $(TOP_TB_F)
 COV_LIST_post := $(DV)/unit/post/tb.f
 COV_LIST_dma := $(DV)/unit/dma/tb.f
 COV_LIST_fmt := $(DV)/unit/fmt/tb.f
+COV_LIST_ingest := $(DV)/unit/ingest/tb.f
 COV_TOP_COVER := $(addprefix $(COV_DIR)/blr_cover_,top.sv post.sv dma.sv fmt.sv)
 COV_COVER_full := $(COV_TOP_COVER)
 COV_COVER_noecho := $(COV_TOP_COVER)
@@ -35,10 +37,12 @@ COV_COVER_norcorr := $(COV_TOP_COVER)
 COV_COVER_post := $(COV_DIR)/blr_cover_post.sv
 COV_COVER_dma := $(COV_DIR)/blr_cover_dma.sv
 COV_COVER_fmt := $(COV_DIR)/blr_cover_fmt.sv
+COV_COVER_ingest :=
 COV_CLOCK_blr_tb_top := i_clk
 COV_CLOCK_blr_post_tb := clk
 COV_CLOCK_blr_dma_tb := clk
 COV_CLOCK_blr_fmt_tb := clk
+COV_CLOCK_blr_ingest_tb := clk
 
 COV_SOURCES := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.f $(DV)/tb/* $(DV)/tb/verilator/* \
   $(DV)/unit/*/*.sv $(DV)/unit/*/tb.f $(COV_DIR)/*.sv)
@@ -105,7 +109,15 @@ $(COV_RUNS)/corner-%/status: $(COV_MODELS)/full/Vtop
 $(COV_RUNS)/cover-%/status: $(COV_MODELS)/full/Vtop
 	$(call cov_run,$(@D),full,blr_tb_top,test_cover,$(PY_PATH),test_cover\.test_$*$$)
 
-COV_RUN_DIRS = $(addprefix $(COV_RUNS)/,$(RUN_NAMES))
+$(COV_RUNS)/sweep-%/status: $(COV_MODELS)/full/Vtop
+	$(call cov_run,$(@D),full,blr_tb_top,test_sweep,$(PY_PATH),test_sweep\.test_$*$$)
+
+$(COV_RUNS)/time-%/status: $(COV_MODELS)/full/Vtop
+	$(call cov_run,$(@D),full,blr_tb_top,test_timebase,$(PY_PATH),test_timebase\.test_$*$$)
+
+# Every run of make test on the shipped builds. The reduced layout build and
+# the macro models are left out, because coverage is counted on the shipped RTL.
+COV_RUN_DIRS = $(addprefix $(COV_RUNS)/,$(filter-out m10-% m10perf-% fmtm10-% fmtmacro-%,$(RUN_NAMES)))
 
 .PHONY: coverage coverage-models coverage-runs coverage-report
 
