@@ -165,7 +165,7 @@ $(addprefix $(RUNS)/,$(addsuffix /status,$(filter-out fmt-%,$(LONG_RUNS)))): exp
 
 TOP_TB_F := $(DV)/tb/tb.f
 
-include dv/coverage/coverage.mk
+include dv/cov/coverage.mk
 
 clean:
 	rm -rf $(BUILD)

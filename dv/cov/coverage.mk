@@ -3,7 +3,7 @@
 COV := $(BUILD)/coverage
 COV_MODELS := $(COV)/models
 COV_RUNS := $(COV)/runs
-COV_DIR := $(DV)/coverage
+COV_DIR := $(DV)/cov
 COV_BUILD_JOBS ?= 2
 VERILATOR_COVERAGE ?= verilator_coverage
 
