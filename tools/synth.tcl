@@ -1,7 +1,7 @@
 # Synthesis of one design unit with reports
 
 # Collect the name=value words of the command line
-set opts [dict create top {} list {} out {} sdc {} threads 1]
+set opts [dict create top {} list {} out {} sdc {} threads 1 stages {}]
 foreach key {lib dont_use define param} {
   dict set opts $key {}
 }
@@ -10,7 +10,7 @@ foreach word $argv {
     error "synth.tcl: cannot read argument '$word'"
   }
   switch -- $key {
-    top - list - out - sdc - threads {
+    top - list - out - sdc - threads - stages {
       dict set opts $key $value
     }
     lib - dont_use - define - param {
@@ -92,7 +92,12 @@ set_thread_count [dict get $opts threads]
 # Constrain and synthesize
 read_sdc [dict get $opts sdc]
 puts "synth: synthesizing $top"
-synthesize
+if {[dict get $opts stages] eq {}} {
+  synthesize
+} else {
+  # Keep the inner stages as hints for the equivalence checker
+  synthesize -stages [dict get $opts stages]
+}
 
 # Write the reports
 puts "synth: writing reports to $out"

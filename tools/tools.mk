@@ -37,14 +37,50 @@ SYNTH_THREADS ?= $(shell nproc)
 
 # Synthesis with timing, cell and memory reports.
 # $(1) top, $(2) file list, $(3) output folder, $(4) constraints,
-# $(5) top parameters as NAME=VALUE
+# $(5) top parameters as NAME=VALUE, $(6) optional folder for the inner stages
 define synth
 mkdir -p $(3) && \
 $(SYNTH) $(ROOT)/tools/synth.tcl top=$(1) list=$(2) out=$(3) sdc=$(4) \
   $(addprefix lib=,$(SYNTH_LIBS)) $(foreach p,$(SYNTH_DONT_USE),'dont_use=$(p)') \
   define=BLR_ASAP7_MACROS $(addprefix param=,$(5)) threads=$(SYNTH_THREADS) \
+  $(if $(6),stages=$(6)) \
   > $(3)/synth.log 2>&1 || { tail -n 30 $(3)/synth.log; exit 1; }
 endef
 
 # Report of a synthesis run: slack, worst paths, cells, area, macros, latches
 SYNTH_REPORT = $(PYTHON) $(ROOT)/tools/synth_report.py $(addprefix --lib ,$(SYNTH_LIBS))
+
+# Layout under the OpenROAD flow with laypnr in place of openroad, from a
+# netlist of gatesyn. One make call runs every stage, because the flow copies
+# the netlist in again on each call.
+# $(1) design config, $(2) work folder, $(3) netlist, $(4) cores, $(5) flow target
+LAYOUT_EXE := $(shell command -v laypnr)
+define layout
+test -x "$(LAYOUT_EXE)" || { echo "layout: laypnr not found"; exit 1; } && \
+mkdir -p $(2) && \
+$(MAKE) --no-print-directory -C $(2) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(1) WORK_HOME=$(2) FLOW_HOME=$(FLOW_HOME) \
+  OPENROAD_EXE=$(LAYOUT_EXE) SYNTH_NETLIST_FILES=$(3) NUM_CORES=$(4) $(5) \
+  > $(2)/flow.log 2>&1 || { tail -n 40 $(2)/flow.log; exit 1; }
+endef
+
+# Equivalence of a netlist to the RTL. eqcheck refuses symbolic links and
+# inputs in its working folder, so the reference, the netlist and the hints of
+# synthesis are copied one folder below it. Only exit status 0 passes.
+# $(1) work folder, $(2) top, $(3) file list, $(4) netlist,
+# $(5) top parameters as NAME=VALUE, $(6) folder of synthesis stages
+EQUIV = eqcheck
+EQUIV_THREADS ?= 4
+define equiv
+rm -rf $(1) && mkdir -p $(1)/in && \
+cp $(4) $(1)/in/net.v && cp -r $(6) $(1)/in/stages && \
+$(SYNTH) ref --top $(2) $(addprefix --lib ,$(SYNTH_LIBS)) -D BLR_ASAP7_MACROS \
+  $(addprefix -G ,$(5)) -o $(1)/in/ref.v --findings $(1)/in/ref.found -F $(3) \
+  > $(1)/ref.log 2>&1 || { tail -n 20 $(1)/ref.log; exit 1; } && \
+sed -e 's|@TOP@|$(2)|' -e 's|@THREADS@|$(EQUIV_THREADS)|' \
+  -e "s|@LIBS@|$(foreach lib,$(SYNTH_LIBS),'$(lib)',)|" -e 's|,\]|]|' \
+  $(ROOT)/tools/eqcheck.yaml > $(1)/job.yaml && \
+cd $(1) && { $(EQUIV) --config job.yaml > eqcheck.out 2>&1; status=$$?; \
+  grep -h 'Verdict' eqcheck.out || tail -n 20 eqcheck.out; \
+  echo "equivalence: eqcheck exit status $$status"; test $$status -eq 0; }
+endef
