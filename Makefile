@@ -146,3 +146,6 @@ synth-unit-%:
 
 mutants:
 	@PYTHON=$(PYTHON) dv/mutants/run.sh
+
+# Layout, netlist equivalence and netlist tests
+include syn/pnr.mk

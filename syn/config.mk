@@ -30,7 +30,12 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.60
 
+# Repair hold with a small margin at both corners
+export HOLD_SLACK_MARGIN = 5
+
 # Leave the reset untimed until placement has buffered it
 export PRE_FLOORPLAN_TCL = $(BLR_SYN_DIR)/layout_reset_untimed.tcl
-export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(BLR_SYN_DIR)/layout_reset_timed.tcl
 export PRE_CTS_TCL = $(BLR_SYN_DIR)/layout_reset_timed.tcl
+
+# Write the sign-off figures of every corner
+export POST_FINAL_REPORT_TCL = $(BLR_SYN_DIR)/layout_signoff.tcl

@@ -1,0 +1,102 @@
+# Layout and netlist sign-off, included by the top Makefile
+
+PNR_CONFIG := $(ROOT)/syn/config.mk
+PNR_DIR := $(BUILD)/pnr
+PNR_SYNTH := $(PNR_DIR)/synth
+PNR_FLOW := $(PNR_DIR)/flow
+PNR_RESULTS := $(PNR_FLOW)/results/asap7/blr/base
+PNR_REPORTS := $(PNR_FLOW)/reports/asap7/blr/base
+PNR_CORES ?= 4
+PNR_THREADS ?= 4
+
+# Top parameters of the layout build, taken from the layout config
+PNR_PARAMS := $(shell sed -n 's/^export VERILOG_TOP_PARAMS *= *//p' $(PNR_CONFIG) | xargs -n 2 printf '%s=%s ')
+
+# Print how long a step took: $(1) step, $(2) start time in seconds
+define pnr_took
+echo "pnr: $(1) took $$(( $$(date +%s) - $(2) )) s"
+endef
+
+.PHONY: pnr pnr-synth pnr-layout pnr-report pnr-equiv
+
+pnr:
+	@$(MAKE) --no-print-directory pnr-synth
+	@$(MAKE) --no-print-directory pnr-layout
+	@$(MAKE) --no-print-directory pnr-report
+	@$(MAKE) --no-print-directory pnr-equiv
+
+# Synthesize the layout build, keeping the inner stages for the equivalence check
+pnr-synth: SYNTH_THREADS = $(PNR_THREADS)
+pnr-synth:
+	@echo "pnr: synthesis of blr_top with $(PNR_PARAMS)"
+	@rm -rf $(PNR_SYNTH) && start=$$(date +%s) && \
+	$(call synth,blr_top,$(RTL_F),$(PNR_SYNTH),$(SYNTH_SDC),$(PNR_PARAMS),$(PNR_SYNTH)/stages) && \
+	$(call pnr_took,synthesis,$$start)
+
+# Place and route from the synthesized netlist
+pnr-layout:
+	@echo "pnr: layout on $(PNR_CORES) cores, log in $(PNR_FLOW)/flow.log"
+	@test -f $(PNR_SYNTH)/blr_top.v || { echo "pnr: no synthesized netlist, run make pnr-synth"; exit 1; }
+	@rm -rf $(PNR_FLOW) && start=$$(date +%s) && \
+	$(call layout,$(PNR_CONFIG),$(PNR_FLOW),$(PNR_SYNTH)/blr_top.v,$(PNR_CORES),finish) && \
+	$(call pnr_took,layout,$$start)
+
+# Print the layout figures and fail on any missing or failing one
+pnr-report:
+	@$(PYTHON) $(ROOT)/syn/pnr_report.py $(PNR_FLOW)
+
+# Netlist tests: the full block synthesized and run on the simulator from
+# unknown state. The reset check uses the platform's cell models. The top-level
+# test swaps the kit's flip-flop models for the project's own, which run about
+# forty times faster.
+GATE_DIR := $(BUILD)/gate
+GATE_SYNTH := $(GATE_DIR)/synth
+GATE_RUNS := $(GATE_DIR)/runs
+GATE_F := $(GATE_DIR)/gate.f
+GATE_FAST_F := $(GATE_DIR)/gate_fast.f
+GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
+GATE_FAST_CELLS = $(filter-out %SEQ_RVT_TT_220101.v,$(GATE_CELLS)) $(DV)/gate/asap7_dff.sv
+GATE_SIM_ARGS := -nospecify
+GATE_RUN_NAMES := gate-reset gate-single_echo
+
+.PHONY: gate-test gate-synth gate-summary
+
+gate-test:
+	@start=$$(date +%s) && $(MAKE) --no-print-directory gate-synth && \
+	$(call pnr_took,netlist synthesis,$$start)
+	@rm -rf $(GATE_RUNS) && start=$$(date +%s) && \
+	$(MAKE) --no-print-directory $(addprefix $(GATE_RUNS)/,$(addsuffix /status,$(GATE_RUN_NAMES))) && \
+	$(call pnr_took,netlist tests,$$start)
+	@$(MAKE) --no-print-directory gate-summary
+
+# Synthesize the full block and list the netlist with its cell models
+gate-synth: SYNTH_THREADS = $(PNR_THREADS)
+gate-synth:
+	@echo "gate: synthesis of blr_top, full size"
+	@rm -rf $(GATE_SYNTH)
+	@$(call synth,blr_top,$(RTL_F),$(GATE_SYNTH),$(SYNTH_SDC),)
+	@test -f $(GATE_CELL_DIR)/empty.v || { echo "gate: no cell models in $(GATE_CELL_DIR)"; exit 1; }
+	@test -f $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v || { echo "gate: no flip-flop models"; exit 1; }
+	@printf '%s\n' $(addprefix -v ,$(GATE_CELLS)) $(GATE_SYNTH)/blr_top.v \
+	  $(ROOT)/rtl/asap7/fakeregfile_128x64.sv $(DV)/gate/blr_tb_gate.sv > $(GATE_F)
+	@printf '%s\n' $(addprefix -v ,$(GATE_FAST_CELLS)) $(GATE_SYNTH)/blr_top.v \
+	  $(ROOT)/rtl/asap7/fakeregfile_128x64.sv $(DV)/gate/blr_tb_gate.sv > $(GATE_FAST_F)
+
+gate-summary:
+	@$(CHECK_RESULTS) $(addprefix $(GATE_RUNS)/,$(GATE_RUN_NAMES))
+
+$(GATE_RUNS)/gate-reset/status:
+	$(call run_group,$(GATE_RUNS)/gate-reset,blr_tb_gate,test_gate_reset,$(GATE_F),$(PY_PATH):$(DV)/gate,.,$(GATE_SIM_ARGS))
+
+$(GATE_RUNS)/gate-single_echo/status:
+	$(call run_group,$(GATE_RUNS)/gate-single_echo,blr_tb_gate,test_top,$(GATE_FAST_F),$(PY_PATH),test_top\.test_single_echo$$,$(GATE_SIM_ARGS))
+
+# Prove the routed netlist equal to the RTL of the layout build
+pnr-equiv:
+	@echo "pnr: equivalence of the routed netlist to the RTL"
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "pnr: no routed netlist, run make pnr-layout"; exit 1; }
+	@test -d $(PNR_SYNTH)/stages || { echo "pnr: no synthesis stages, run make pnr-synth"; exit 1; }
+	@start=$$(date +%s) && \
+	$(call equiv,$(PNR_DIR)/equiv,blr_top,$(RTL_F),$(PNR_RESULTS)/6_final.v,$(PNR_PARAMS),$(PNR_SYNTH)/stages) && \
+	$(call pnr_took,equivalence,$$start)

@@ -1,0 +1,168 @@
+#!/usr/bin/env python3
+"""Layout sign-off figures: area, cells, macros, slack per corner, DRC, routing."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CHECKS = (("setup", "max_delay/setup"), ("hold", "min_delay/hold"))
+SIGNOFF_KEYS = {
+    "area": ("die_area", "core_area", "cell_area", "macro_area"),
+    "cells": ("cells", "macros", "physical"),
+    "routing": ("signal_nets", "unrouted_nets", "design_is_routed"),
+}
+
+NUMBER = r"-?\d+(?:\.\d+)?"
+ENDPOINT_RE = re.compile(
+    rf"^(\S+)(?: \((\S+)\))?\s+({NUMBER})\s+({NUMBER})\s+({NUMBER}) \((VIOLATED|MET)\)$"
+)
+GROUP_RE = re.compile(r"^(max_delay/setup|min_delay/hold) group (\S+)$")
+HEADER_LINES = (
+    re.compile(r"^Required\s+Actual$"),
+    re.compile(r"^Endpoint\s+Delay\s+Delay\s+Slack$"),
+    re.compile(r"^-+$"),
+    re.compile(r"^generated-by: .*$"),
+)
+DRC_START_RE = re.compile(r"^violation type: (.+)$")
+DRC_DETAIL_RE = re.compile(r"^\s+(srcs|bbox|congestion information)\b.*$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_lines(path):
+    if not path.is_file():
+        raise ReportError(f"report {path} is missing")
+    return path.read_text().splitlines()
+
+
+def parse_signoff(path):
+    """Read the sections of key and value lines that the sign-off hook writes."""
+    sections = {}
+    current = None
+    for line in read_lines(path):
+        words = line.split()
+        if not words:
+            continue
+        if len(words) == 2 and words[0] == "section":
+            current = sections.setdefault(words[1], {})
+        elif len(words) == 2 and current is not None and re.fullmatch(NUMBER, words[1]):
+            current[words[0]] = float(words[1])
+        else:
+            raise ReportError(f"{path.name}: line not understood: {line}")
+    for section, keys in SIGNOFF_KEYS.items():
+        if section not in sections:
+            raise ReportError(f"{path.name}: section {section} is missing")
+        missing = [key for key in keys if key not in sections[section]]
+        if missing:
+            raise ReportError(f"{path.name}: section {section} lacks {', '.join(missing)}")
+    return sections
+
+
+def parse_endpoints(path, group, allow_none):
+    """Read a report of endpoints and return their slacks."""
+    slacks = []
+    seen_group = False
+    for line in read_lines(path):
+        text = line.strip()
+        if not text or any(header.match(text) for header in HEADER_LINES):
+            continue
+        match = GROUP_RE.match(text)
+        if match:
+            if match.group(1) != group:
+                raise ReportError(f"{path.name}: group {match.group(1)} where {group} is due")
+            seen_group = True
+            continue
+        if text == "No paths found.":
+            if not allow_none:
+                raise ReportError(f"{path.name}: no path found")
+            continue
+        match = ENDPOINT_RE.match(text)
+        if not match or not seen_group:
+            raise ReportError(f"{path.name}: line not understood: {line}")
+        slacks.append(float(match.group(5)))
+    if not slacks and not allow_none:
+        raise ReportError(f"{path.name}: no endpoint listed")
+    return slacks
+
+
+def parse_drc(path):
+    """Count the violations in the router's DRC report; an empty report has none."""
+    count = 0
+    kinds = {}
+    for line in read_lines(path):
+        if not line.strip():
+            continue
+        match = DRC_START_RE.match(line)
+        if match:
+            count += 1
+            kinds[match.group(1)] = kinds.get(match.group(1), 0) + 1
+        elif count == 0 or not DRC_DETAIL_RE.match(line):
+            raise ReportError(f"{path.name}: line not understood: {line}")
+    return count, kinds
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("flow", type=Path, help="work folder of the layout flow")
+    parser.add_argument("--platform", default="asap7")
+    parser.add_argument("--design", default="blr")
+    parser.add_argument("--variant", default="base")
+    args = parser.parse_args()
+
+    reports = args.flow / "reports" / args.platform / args.design / args.variant
+    print(f"pnr report: reading {reports}")
+    try:
+        signoff = parse_signoff(reports / "6_signoff.rpt")
+        timing = {}
+        for corner in CORNERS:
+            for check, group in CHECKS:
+                base = reports / "signoff" / f"{corner}_{check}"
+                worst = parse_endpoints(Path(f"{base}_worst.rpt"), group, False)
+                failing = parse_endpoints(Path(f"{base}_failing.rpt"), group, True)
+                if any(slack > 0 for slack in failing):
+                    raise ReportError(f"{base.name}_failing.rpt lists a positive slack")
+                timing[corner, check] = (min(worst), sum(failing), len(failing))
+        drc_count, drc_kinds = parse_drc(reports / "5_route_drc.rpt")
+    except ReportError as error:
+        print(f"pnr report: FAILED, {error}", file=sys.stderr)
+        return 1
+
+    area = signoff["area"]
+    cells = signoff["cells"]
+    routing = signoff["routing"]
+    print(f"  die area              {area['die_area']:12.1f} um2")
+    print(f"  core area             {area['core_area']:12.1f} um2")
+    print(f"  standard cell area    {area['cell_area']:12.1f} um2")
+    print(f"  macro area            {area['macro_area']:12.1f} um2")
+    print(f"  standard cells        {int(cells['cells']):12d}  (taps and fillers apart: {int(cells['physical'])})")
+    print(f"  macros                {int(cells['macros']):12d}")
+    print("  corner check        WNS ps        TNS ps  failing endpoints")
+    for (corner, check), (worst, total, failing) in timing.items():
+        print(f"  {corner:6s} {check:5s} {worst:12.1f}  {total:12.1f}  {failing:8d}")
+    print(f"  router DRC violations {drc_count:12d}")
+    for kind, count in sorted(drc_kinds.items()):
+        print(f"    {kind}: {count}")
+    print(f"  signal nets           {int(routing['signal_nets']):12d}")
+    print(f"  unrouted nets         {int(routing['unrouted_nets']):12d}")
+
+    failures = []
+    for (corner, check), (worst, _total, _failing) in timing.items():
+        if worst < 0:
+            failures.append(f"{check} slack {worst:.1f} ps at {corner}")
+    if drc_count:
+        failures.append(f"{drc_count} DRC violations")
+    if routing["unrouted_nets"] or routing["design_is_routed"] != 1:
+        failures.append(f"{int(routing['unrouted_nets'])} unrouted nets")
+    if failures:
+        print(f"pnr report: FAILED, {'; '.join(failures)}", file=sys.stderr)
+        return 1
+    print("pnr report: signed off")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
