@@ -23,6 +23,8 @@ BANK_WORDS = 4096
 X_MAX = 4095 * 65536
 CLOCK_NS = 2
 STREAMS = 3
+LANES = 8
+LANE_W = 3
 
 
 def primitive_polys(m, count):
@@ -138,6 +140,13 @@ class FmtBench:
         self.idle_seen = 0
         self.fire_count = 0
         self.in_reset = False
+        self.watch_words = False
+        self.word_reads = {}
+        self.word_writes = {}
+        self.last_write = {}
+        self.spacing = {}
+        self.m_max = 12
+        self.capture = bm.DIAG_SAMPLES
 
     def fail(self, message):
         self.dut._log.error(message)
@@ -162,6 +171,12 @@ class FmtBench:
         dut.frame_drop.value = 0
         dut.lag_ready.value = 0
         self.drive_frame_fields(None)
+        await ReadOnly()
+        # A reduced build reads back only the diagnostic samples that one bank holds
+        self.m_max = read_int(dut.m_max)
+        self.capture = min(bm.DIAG_SAMPLES, 1 << self.m_max)
+        dut._log.info(f"banks of 2^{self.m_max} words, diagnostic capture of {self.capture} samples")
+        await RisingEdge(dut.clk)
         for _ in range(5):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -285,6 +300,46 @@ class FmtBench:
                 segment[2] = self.cycle
                 segment[3] += 1
             self.idle_seen = status >> 12 & 1
+            if self.watch_words and status >> 8 & 1 and status >> 13 & 1:
+                self.check_words(status >> 9 & 0b111)
+
+    def check_words(self, beam):
+        # A pass reads a word only after the previous pass wrote it, and word 0 is written
+        # once more than it is read because the first pass takes it as zero
+        dut = self.dut
+        rd_en = read_int(dut.xf_rd_en)
+        wr_en = read_int(dut.xf_wr_en)
+        rd_addr = read_int(dut.xf_rd_addr) if rd_en else 0
+        wr_addr = read_int(dut.xf_wr_addr) if wr_en else 0
+        addr_w = self.m_max - LANE_W
+        mask = (1 << addr_w) - 1
+        for lane in range(LANES):
+            if rd_en >> lane & 1:
+                addr = rd_addr >> (lane * addr_w) & mask
+                key = (self.fire_count, beam, lane, addr)
+                reads = self.word_reads.get(key, 0)
+                writes = self.word_writes.get(key, 0)
+                extra = int(lane == 0 and addr == 0)
+                if writes != reads + extra:
+                    self.fail(f"cycle {self.cycle}: beam {beam} lane {lane} word {addr} read for pass "
+                              f"{reads + extra} after {writes} writes")
+                if key in self.last_write:
+                    gap = self.cycle - self.last_write[key]
+                    pass_index = reads + extra
+                    self.spacing[pass_index] = min(self.spacing.get(pass_index, gap), gap)
+                self.word_reads[key] = reads + 1
+        for lane in range(LANES):
+            if wr_en >> lane & 1:
+                addr = wr_addr >> (lane * addr_w) & mask
+                key = (self.fire_count, beam, lane, addr)
+                reads = self.word_reads.get(key, 0)
+                writes = self.word_writes.get(key, 0)
+                extra = int(lane == 0 and addr == 0)
+                if reads + extra != writes + 1:
+                    self.fail(f"cycle {self.cycle}: beam {beam} lane {lane} word {addr} written for "
+                              f"pass {writes} after {reads} reads")
+                self.word_writes[key] = writes + 1
+                self.last_write[key] = self.cycle
 
     def take_item(self, stream, item):
         if not self.expected[stream]:
@@ -329,8 +384,8 @@ class FmtBench:
             return
         if cfg.diag:
             for beam in range(NUM_BEAMS):
-                count = len(frame.raw[beam])
-                for index, value in enumerate(frame.raw[beam]):
+                count = min(len(frame.raw[beam]), self.capture)
+                for index, value in enumerate(frame.raw[beam][:count]):
                     item = (beam, index, value, int(index == 0), int(index == count - 1))
                     self.expected[2].append((item, frame))
             return
@@ -532,6 +587,31 @@ async def test_degrees(dut, m):
 
 
 @cocotb.test()
+async def test_pass_spacing(dut):
+    """At m = 7 every pass reads a word only after the previous pass wrote it"""
+    rng = random.Random(81)
+    m = 7
+    n = (1 << m) - 1
+    frames = [make_frame(rng, make_cfg(m, poly, rng.randrange(n)), ["random", "echo", "full_echo"])
+              for poly in primitive_polys(m, 6)]
+    bench = FmtBench(dut, seed=81)
+    bench.watch_words = True
+    await bench.start(frame_budget(frames))
+    await bench.run_frames(frames)
+    writes = sum(bench.word_writes.values())
+    reads = sum(bench.word_reads.values())
+    want_words = len(frames) * NUM_BEAMS * m * (1 << m)
+    if reads != want_words - len(frames) * NUM_BEAMS or writes != want_words - len(frames) * NUM_BEAMS:
+        bench.fail(f"{reads} reads and {writes} writes, expected {want_words - len(frames) * NUM_BEAMS} each")
+    closest = min(bench.spacing.values()) if bench.spacing else 0
+    dut._log.info(f"m {m}: {reads} word reads checked, fewest cycles from a write to the next pass "
+                  f"reading it: {closest}, by pass {sorted(bench.spacing.items())}")
+    if len(bench.spacing) != m - 1 or closest < 1:
+        bench.fail(f"pass spacing {bench.spacing}, expected passes 1 to {m - 1} at least one cycle apart")
+    bench.finish()
+
+
+@cocotb.test()
 async def test_delta_background(dut):
     """Zero-sidelobe echoes at random lags, constant background and full scale"""
     rng = random.Random(7)
@@ -628,6 +708,9 @@ async def test_diag(dut):
         make_frame(rng, make_cfg(7, 0x83, 0, periods=25, diag=True), []),
         make_frame(rng, make_cfg(8, primitive_polys(8, 1)[0], 3, periods=20, diag=True), []),
         make_frame(rng, make_cfg(7, 0x89, 9), ["random"]),
+        # Frames of 1,016 and 1,143 samples, either side of a bank of 2^10 words
+        make_frame(rng, make_cfg(7, 0x83, 0, periods=8, diag=True), []),
+        make_frame(rng, make_cfg(7, 0x83, 0, periods=9, diag=True), []),
     ]
     bench = FmtBench(dut, seed=51)
     await bench.start(frame_budget(frames) + 3 * NUM_BEAMS * 4096)
