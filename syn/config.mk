@@ -33,6 +33,10 @@ export PLACE_DENSITY = 0.60
 # Repair hold with a small margin at both corners
 export HOLD_SLACK_MARGIN = 5
 
+# Stop the router after 12 passes. The violations at the register-file pins
+# stop falling after the fifth, and later passes only lengthen the run.
+export DETAILED_ROUTE_END_ITERATION = 12
+
 # Leave the reset untimed until placement has buffered it
 export PRE_FLOORPLAN_TCL = $(BLR_SYN_DIR)/layout_reset_untimed.tcl
 export PRE_CTS_TCL = $(BLR_SYN_DIR)/layout_reset_timed.tcl

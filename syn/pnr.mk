@@ -79,9 +79,9 @@ gate-synth:
 	@test -f $(GATE_CELL_DIR)/empty.v || { echo "gate: no cell models in $(GATE_CELL_DIR)"; exit 1; }
 	@test -f $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v || { echo "gate: no flip-flop models"; exit 1; }
 	@printf '%s\n' $(addprefix -v ,$(GATE_CELLS)) $(GATE_SYNTH)/blr_top.v \
-	  $(ROOT)/rtl/asap7/fakeregfile_128x64.sv $(DV)/gate/blr_tb_gate.sv > $(GATE_F)
+	  -F $(ROOT)/rtl/asap7/models.f $(DV)/gate/blr_tb_gate.sv > $(GATE_F)
 	@printf '%s\n' $(addprefix -v ,$(GATE_FAST_CELLS)) $(GATE_SYNTH)/blr_top.v \
-	  $(ROOT)/rtl/asap7/fakeregfile_128x64.sv $(DV)/gate/blr_tb_gate.sv > $(GATE_FAST_F)
+	  -F $(ROOT)/rtl/asap7/models.f $(DV)/gate/blr_tb_gate.sv > $(GATE_FAST_F)
 
 gate-summary:
 	@$(CHECK_RESULTS) $(addprefix $(GATE_RUNS)/,$(GATE_RUN_NAMES))
