@@ -78,3 +78,7 @@ foreach corner $::env(CORNERS) {
       -fields {slew capacitance fanout} > ${base}_paths.rpt
   }
 }
+
+# Show that the reset is timed again after the floorplan's cut
+report_checks -path_delay max -from [get_ports i_rst_n] -format end \
+  -group_path_count 1 > $signoff_dir/reset_setup.rpt

@@ -126,6 +126,9 @@ def main():
                 if any(slack > 0 for slack in failing):
                     raise ReportError(f"{base.name}_failing.rpt lists a positive slack")
                 timing[corner, check] = (min(worst), sum(failing), len(failing))
+        reset = parse_endpoints(reports / "signoff" / "reset_setup.rpt", "max_delay/setup", True)
+        if not reset:
+            raise ReportError("no timed path from the reset: its cut was not taken back")
         drc_count, drc_kinds = parse_drc(reports / "5_route_drc.rpt")
     except ReportError as error:
         print(f"pnr report: FAILED, {error}", file=sys.stderr)
@@ -140,9 +143,10 @@ def main():
     print(f"  macro area            {area['macro_area']:12.1f} um2")
     print(f"  standard cells        {int(cells['cells']):12d}  (taps and fillers apart: {int(cells['physical'])})")
     print(f"  macros                {int(cells['macros']):12d}")
-    print("  corner check        WNS ps        TNS ps  failing endpoints")
+    print("  corner check  worst slack ps   TNS ps  failing endpoints")
     for (corner, check), (worst, total, failing) in timing.items():
         print(f"  {corner:6s} {check:5s} {worst:12.1f}  {total:12.1f}  {failing:8d}")
+    print(f"  reset setup slack     {min(reset):12.1f} ps")
     print(f"  router DRC violations {drc_count:12d}")
     for kind, count in sorted(drc_kinds.items()):
         print(f"    {kind}: {count}")
