@@ -41,5 +41,5 @@ export DETAILED_ROUTE_END_ITERATION = 12
 export PRE_FLOORPLAN_TCL = $(BLR_SYN_DIR)/layout_reset_untimed.tcl
 export PRE_CTS_TCL = $(BLR_SYN_DIR)/layout_reset_timed.tcl
 
-# Write the sign-off figures of every corner
-export POST_FINAL_REPORT_TCL = $(BLR_SYN_DIR)/layout_signoff.tcl
+# Write the sign-off figures of every corner once the router is done
+export POST_DETAIL_ROUTE_TCL = $(BLR_SYN_DIR)/layout_signoff.tcl

@@ -1,13 +1,33 @@
 # Sign-off figures of the routed layout
 
-# Write one report with a section per figure, read by syn/pnr_report.py. Timing
-# is taken from the extracted parasitics that the final report has just read.
-set signoff_file $::env(REPORTS_DIR)/6_signoff.rpt
+# Run right after detailed routing, before the flow stops on unrouted nets, so
+# that a layout that fails still leaves its figures. Write one report with a
+# section per figure, read by syn/pnr_report.py, and the routed netlist for the
+# equivalence check. Fillers added later change no timing and no logic.
+set signoff_file $::env(REPORTS_DIR)/5_signoff.rpt
 set signoff_dir $::env(REPORTS_DIR)/signoff
 file mkdir $signoff_dir
 puts "layout: writing sign-off figures to $signoff_file"
 
 set block [ord::get_db_block]
+
+# Extract the routed wires and time on them. Extraction refuses a layout with
+# opens or shorts, which then is timed on the global route's estimate, and the
+# report marks it.
+define_process_corner -ext_model_index 0 X
+if {[catch {extract_parasitics -ext_model_file $::env(RCX_RULES)} message]} {
+  puts "layout: extraction refused ($message), timing on the global route"
+  estimate_parasitics -global_routing
+  set extracted 0
+} else {
+  write_spef $::env(RESULTS_DIR)/5_2_route.spef
+  read_spef $::env(RESULTS_DIR)/5_2_route.spef
+  set extracted 1
+}
+
+# Write the routed netlist without taps and fillers
+write_verilog $::env(RESULTS_DIR)/5_2_route.v -remove_cells [find_physical_only_masters]
+
 set channel [open $signoff_file w]
 
 # Count instances by kind
@@ -64,6 +84,8 @@ puts $channel "section routing"
 puts $channel "signal_nets $signal_nets"
 puts $channel "unrouted_nets $unrouted"
 puts $channel "design_is_routed [design_is_routed]"
+puts $channel "section parasitics"
+puts $channel "extracted $extracted"
 close $channel
 
 # List the worst path and every failing endpoint of each corner and check

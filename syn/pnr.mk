@@ -19,11 +19,15 @@ endef
 
 .PHONY: pnr pnr-synth pnr-layout pnr-report pnr-equiv
 
+# A layout that the flow gives up on still has its figures reported and its
+# netlist checked, and the target fails at the end.
 pnr:
 	@$(MAKE) --no-print-directory pnr-synth
-	@$(MAKE) --no-print-directory pnr-layout
-	@$(MAKE) --no-print-directory pnr-report
-	@$(MAKE) --no-print-directory pnr-equiv
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-layout || status=1; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	$(MAKE) --no-print-directory pnr-equiv || status=1; \
+	if [ $$status -ne 0 ]; then echo "pnr: FAILED"; exit 1; fi; echo "pnr: signed off"
 
 # Synthesize the layout build, keeping the inner stages for the equivalence check
 pnr-synth: SYNTH_THREADS = $(PNR_THREADS)
@@ -95,8 +99,8 @@ $(GATE_RUNS)/gate-single_echo/status:
 # Prove the routed netlist equal to the RTL of the layout build
 pnr-equiv:
 	@echo "pnr: equivalence of the routed netlist to the RTL"
-	@test -f $(PNR_RESULTS)/6_final.v || { echo "pnr: no routed netlist, run make pnr-layout"; exit 1; }
+	@test -f $(PNR_RESULTS)/5_2_route.v || { echo "pnr: no routed netlist, run make pnr-layout"; exit 1; }
 	@test -d $(PNR_SYNTH)/stages || { echo "pnr: no synthesis stages, run make pnr-synth"; exit 1; }
 	@start=$$(date +%s) && \
-	$(call equiv,$(PNR_DIR)/equiv,blr_top,$(RTL_F),$(PNR_RESULTS)/6_final.v,$(PNR_PARAMS),$(PNR_SYNTH)/stages) && \
+	$(call equiv,$(PNR_DIR)/equiv,blr_top,$(RTL_F),$(PNR_RESULTS)/5_2_route.v,$(PNR_PARAMS),$(PNR_SYNTH)/stages) && \
 	$(call pnr_took,equivalence,$$start)

@@ -12,6 +12,7 @@ SIGNOFF_KEYS = {
     "area": ("die_area", "core_area", "cell_area", "macro_area"),
     "cells": ("cells", "macros", "physical"),
     "routing": ("signal_nets", "unrouted_nets", "design_is_routed"),
+    "parasitics": ("extracted",),
 }
 
 NUMBER = r"-?\d+(?:\.\d+)?"
@@ -116,7 +117,7 @@ def main():
     reports = args.flow / "reports" / args.platform / args.design / args.variant
     print(f"pnr report: reading {reports}")
     try:
-        signoff = parse_signoff(reports / "6_signoff.rpt")
+        signoff = parse_signoff(reports / "5_signoff.rpt")
         timing = {}
         for corner in CORNERS:
             for check, group in CHECKS:
@@ -152,11 +153,16 @@ def main():
         print(f"    {kind}: {count}")
     print(f"  signal nets           {int(routing['signal_nets']):12d}")
     print(f"  unrouted nets         {int(routing['unrouted_nets']):12d}")
+    print(f"  design routed         {'yes' if routing['design_is_routed'] == 1 else 'no':>12s}")
+    extracted = signoff["parasitics"]["extracted"] == 1
+    print(f"  timed on              {'extraction' if extracted else 'global route estimate':>12s}")
 
     failures = []
     for (corner, check), (worst, _total, _failing) in timing.items():
         if worst < 0:
             failures.append(f"{check} slack {worst:.1f} ps at {corner}")
+    if signoff["parasitics"]["extracted"] != 1:
+        failures.append("timing not on extracted parasitics")
     if drc_count:
         failures.append(f"{drc_count} DRC violations")
     if routing["unrouted_nets"] or routing["design_is_routed"] != 1:
