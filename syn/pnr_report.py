@@ -165,8 +165,10 @@ def main():
         failures.append("timing not on extracted parasitics")
     if drc_count:
         failures.append(f"{drc_count} DRC violations")
-    if routing["unrouted_nets"] or routing["design_is_routed"] != 1:
+    if routing["unrouted_nets"]:
         failures.append(f"{int(routing['unrouted_nets'])} unrouted nets")
+    if routing["design_is_routed"] != 1:
+        failures.append("routing not complete (opens or shorts)")
     if failures:
         print(f"pnr report: FAILED, {'; '.join(failures)}", file=sys.stderr)
         return 1

@@ -56,6 +56,8 @@ make -j8 test       # reference model self-tests, unit and top-level tests, then
 make mutants        # planted one-line faults against the tests
 make synth          # full-size synthesis for ASAP7 at the slow corner, 450 MHz
 make synth-m10      # synthesis of the reduced build that layout runs (M_MAX = 10)
+make pnr            # layout at M_MAX = 10 with its sign-off figures and equivalence check
+make gate-test      # full-size netlist: reset from unknown state and one top-level test
 ```
 
 The tests use cocotb 2.1 with cocotbext-axi, galois and NumPy
@@ -63,6 +65,33 @@ The tests use cocotb 2.1 with cocotbext-axi, galois and NumPy
 and runs `make lint elab test mutants`. The proprietary tools and the commands
 the project gives them are kept in `tools/`, whose README names the tool and
 version for every step.
+
+## Layout
+
+`make pnr` synthesizes the block with `M_MAX = 10`, places and routes it on
+ASAP7 with the stock OpenROAD flow from `syn/config.mk` and
+`syn/blr_top.sdc`, prints the sign-off figures (`syn/pnr_report.py`) and
+proves the routed netlist equal to its RTL. The full block has about 139,000
+cells, more than the 40,000 up to which a block is laid out whole, so the
+layout runs at the reduced size. That build keeps every unit and the top-level
+wiring, and only the bank lanes shrink with `M_MAX`.
+The full size is synthesized and timed by `make synth`. The layout passes
+when every net is routed, the router reports no DRC violation, and no path
+has negative setup or hold slack at the slow (WC) or fast (BC) corner at
+450 MHz. The target fails otherwise, and also on a missing report or section.
+
+The constraints give every port separate minimum and maximum delays. The
+reset is left untimed until placement has buffered its net, and is timed
+like any data input from the clock tree on. Hold carries a smaller clock
+uncertainty than setup, for the reason given in the SDC.
+
+`make gate-test` synthesizes the full block and runs its netlist on the
+simulator from unknown state. One test holds the reset and checks that every
+ready and valid, `o_emit` and `o_irq` are known and low in reset and known
+after it, with the platform's cell models. The top-level test
+`test_single_echo` then runs on the same netlist with the project's own
+flip-flop models (`dv/gate`), because the kit's make it far too slow.
+`tools/README.rst` names the tools that run each step.
 
 ## Measured results
 
@@ -98,9 +127,13 @@ Each item below is a known limit of this release.
   `w_full_r` to `overruns_r`, `drops_r`, `bus_errors_r` and `frames_r`) miss
   the ideal clock by up to 202.2 ps in `make synth` before repair. They meet
   by the synthesis estimate (+38.8 ps).
-- Layout (`make pnr`) and the equivalence check of netlists are not set up.
-  `syn/config.mk` holds the layout settings for the reduced build `m10`
-  (`M_MAX` = 10), whose banks take 128 register-file macros.
+- The layout of the reduced build does not pass sign-off. The router leaves
+  spacing violations and shorts at the pins of the 128 x 64 register-file
+  macros, whose abstract places 79 of its 210 signal pins within 0.05 um of
+  its own M4 power stripes. The 64 x 64 and 32 x 46
+  register files have no such pins. Extraction refuses the faulty wiring, so
+  the layout is timed on the global route, where every corner meets setup
+  and hold.
 - A build with `M_MAX` below 12 stores at most `2^M_MAX` samples of a
   diagnostic frame, and `m10-registers` fails because the test expects the ID
   and the accepted degrees of the full build.
