@@ -5,7 +5,6 @@ PNR_DIR := $(BUILD)/pnr
 PNR_SYNTH := $(PNR_DIR)/synth
 PNR_FLOW := $(PNR_DIR)/flow
 PNR_RESULTS := $(PNR_FLOW)/results/asap7/blr/base
-PNR_REPORTS := $(PNR_FLOW)/reports/asap7/blr/base
 PNR_CORES ?= 4
 PNR_THREADS ?= 4
 

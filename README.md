@@ -74,11 +74,13 @@ ASAP7 with the stock OpenROAD flow from `syn/config.mk` and
 proves the routed netlist equal to its RTL. The full block has about 139,000
 cells, more than the 40,000 up to which a block is laid out whole, so the
 layout runs at the reduced size. That build keeps every unit and the top-level
-wiring, and only the bank lanes shrink with `M_MAX`.
-The full size is synthesized and timed by `make synth`. The layout passes
-when every net is routed, the router reports no DRC violation, and no path
-has negative setup or hold slack at the slow (WC) or fast (BC) corner at
-450 MHz. The target fails otherwise, and also on a missing report or section.
+wiring, and only the bank lanes shrink with `M_MAX`. The full size is
+synthesized and timed by `make synth`. The layout passes when every net is
+routed, the router reports no DRC violation, and no path timed on the
+extracted wiring has negative setup or hold slack at the slow (WC) or fast
+(BC) corner at 450 MHz. The figures are written as soon as the router is done, so a layout
+that the flow stops on is still reported and its netlist still checked before
+the target fails. A missing report, section or figure fails it too.
 
 The constraints give every port separate minimum and maximum delays. The
 reset is left untimed until placement has buffered its net, and is timed
