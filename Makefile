@@ -203,3 +203,6 @@ mutants:
 
 # Formal proofs
 include dv/formal/formal.mk
+
+# Layout, netlist equivalence and netlist tests
+include syn/pnr.mk

@@ -30,7 +30,16 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.60
 
+# Repair hold with a small margin at both corners
+export HOLD_SLACK_MARGIN = 5
+
+# Stop the router after 12 passes. The violations at the register-file pins
+# stop falling after the fifth, and later passes only lengthen the run.
+export DETAILED_ROUTE_END_ITERATION = 12
+
 # Leave the reset untimed until placement has buffered it
 export PRE_FLOORPLAN_TCL = $(BLR_SYN_DIR)/layout_reset_untimed.tcl
-export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(BLR_SYN_DIR)/layout_reset_timed.tcl
 export PRE_CTS_TCL = $(BLR_SYN_DIR)/layout_reset_timed.tcl
+
+# Write the sign-off figures of every corner once the router is done
+export POST_DETAIL_ROUTE_TCL = $(BLR_SYN_DIR)/layout_signoff.tcl
