@@ -31,7 +31,7 @@ SYNTH_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS := $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_, \
   AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
   OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
-  SIMPLE_RVT_SS_nldm_211120.lib.gz) $(SYNTH_LIB_DIR)/fakeregfile_128x64.lib
+  SIMPLE_RVT_SS_nldm_211120.lib.gz) $(SYNTH_LIB_DIR)/fakeregfile_64x64.lib
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_THREADS ?= $(shell nproc)
 
