@@ -173,20 +173,20 @@ clean:
 # Synthesis at the slow corner, full size and unit by unit
 SYNTH_SDC := $(ROOT)/syn/blr_top.sdc
 SYNTH_UNITS := seq ingest accum banks fmt post dma csr
-SYNTH_MACROS_banks := --macro fakeregfile_128x64=512
+SYNTH_MACROS_banks := --macro fakeregfile_64x64=1024
 
 .PHONY: synth synth-m10 synth-units
 
 synth:
 	@echo "synth: blr_top, M_MAX = 12, echo and range correction on"
 	@$(call synth,blr_top,$(RTL_F),$(BUILD)/synth/blr_top,$(SYNTH_SDC),M_MAX=12 BLR_ECHO=1 BLR_RCORR=1)
-	@$(SYNTH_REPORT) --macro fakeregfile_128x64=512 $(BUILD)/synth/blr_top
+	@$(SYNTH_REPORT) --macro fakeregfile_64x64=1024 $(BUILD)/synth/blr_top
 
 # The reduced build that layout runs
 synth-m10:
 	@echo "synth: blr_top, M_MAX = 10, echo and range correction on"
 	@$(call synth,blr_top,$(RTL_F),$(BUILD)/synth/blr_top_m10,$(SYNTH_SDC),M_MAX=10 BLR_ECHO=1 BLR_RCORR=1)
-	@$(SYNTH_REPORT) --macro fakeregfile_128x64=128 $(BUILD)/synth/blr_top_m10
+	@$(SYNTH_REPORT) --macro fakeregfile_64x64=256 $(BUILD)/synth/blr_top_m10
 
 synth-units: $(addprefix synth-unit-,$(SYNTH_UNITS))
 

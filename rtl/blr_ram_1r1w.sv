@@ -21,48 +21,35 @@ module blr_ram_1r1w #(
 `endif
 
   // Register-file macros of the platform, smallest first
+  // The 128 x 64 register file is not used. Its abstract puts many signal pins next to its own
+  // power stripes, and the router leaves thousands of violations at those pins.
   localparam int MACRO_32X46 = 0;
   localparam int MACRO_64X64 = 1;
-  localparam int MACRO_128X64 = 2;
-  localparam int MACRO_KINDS = 3;
 
   function automatic int macro_depth(input int kind);
-    case (kind)
-      MACRO_32X46: return 32;
-      MACRO_64X64: return 64;
-      default: return 128;
-    endcase
+    return (kind == MACRO_32X46) ? 32 : 64;
   endfunction
 
   function automatic int macro_width(input int kind);
     return (kind == MACRO_32X46) ? 46 : 64;
   endfunction
 
-  // Area of the macros that hold the array, in 0.001 um2 from the platform's Liberty files
+  // Footprint of the macros that hold the array, in 0.0001 um2
+  // Each footprint includes the placement halo of 2 um on every side, which is a large share of
+  // the area of macros this small.
   function automatic int macro_cost(input int kind);
-    int area;
+    int footprint;
     int rows;
     int columns;
-    case (kind)
-      MACRO_32X46: area = 82_413;
-      MACRO_64X64: area = 229_324;
-      default: area = 275_188;
-    endcase
+    footprint = (kind == MACRO_32X46) ? (608 + 400) * (1680 + 400) : (836 + 400) * (2800 + 400);
     rows = (DEPTH + macro_depth(kind) - 1) / macro_depth(kind);
     columns = (WIDTH + macro_width(kind) - 1) / macro_width(kind);
-    return rows * columns * area;
+    return rows * columns * footprint;
   endfunction
 
-  // Pick the macro of least total area, the larger one on a tie
+  // Pick the macro of least total footprint, the larger one on a tie
   function automatic int macro_choice();
-    int choice;
-    choice = MACRO_32X46;
-    for (int kind = 1; kind < MACRO_KINDS; kind++) begin
-      if (macro_cost(kind) <= macro_cost(choice)) begin
-        choice = kind;
-      end
-    end
-    return choice;
+    return (macro_cost(MACRO_64X64) <= macro_cost(MACRO_32X46)) ? MACRO_64X64 : MACRO_32X46;
   endfunction
 
   if (!USE_MACRO) begin : g_flops
@@ -128,19 +115,7 @@ module blr_ram_1r1w #(
       assign row_wr_en = i_wr_en && (wr_row == ROW_W'(row));
 
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-        if (MACRO_KIND == MACRO_128X64) begin : g_128x64
-          fakeregfile_128x64 u_macro (
-              .rclk     (i_clk),
-              .ren_in   (row_rd_en),
-              .raddr_in (rd_macro_addr),
-              .rdata_out(row_data[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wclk     (i_clk),
-              .wen_in   (row_wr_en),
-              .waddr_in (wr_macro_addr),
-              .wdata_in (wr_data_pad[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in (wr_mask[column*MACRO_WIDTH+:MACRO_WIDTH])
-          );
-        end else if (MACRO_KIND == MACRO_64X64) begin : g_64x64
+        if (MACRO_KIND == MACRO_64X64) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .rclk     (i_clk),
               .ren_in   (row_rd_en),

@@ -14,8 +14,8 @@ export VERILOG_TOP_PARAMS = M_MAX 10 BLR_ECHO 1 BLR_RCORR 1
 export SDC_FILE = $(BLR_SYN_DIR)/blr_top.sdc
 
 # Register-file macros of the bank lanes
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
