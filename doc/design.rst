@@ -195,10 +195,13 @@ diagnostic frame of a reduced build holds ``min(2^M_MAX, PERIODS x N x D)``
 samples instead of up to 4,096.
 
 With ``BLR_ASAP7_MACROS`` defined, the RAM wrapper maps every array of more
-than 4,096 bits to the 1R1W register-file macros of the platform (32 x 46, 64
-x 64 and 128 x 64), choosing the macro that gives the least total area, and
-keeps smaller arrays as flops. A bank lane uses 128 x 64 macros at every
-``M_MAX`` that needs them:
+than 4,096 bits to the 1R1W register-file macros of the platform, and keeps
+smaller arrays as flops. It chooses between the 32 x 46 and 64 x 64 register
+files by the least total footprint, each macro counted with its placement
+halo of 2 um on every side. The 128 x 64 register file is smaller, but its
+abstract places many signal pins next to its own power stripes, and a trial
+layout with it left over 10,000 router violations at those pins. A bank lane
+uses 64 x 64 macros at every ``M_MAX`` that needs them:
 
 .. list-table::
    :header-rows: 1
@@ -209,16 +212,16 @@ keeps smaller arrays as flops. A bank lane uses 128 x 64 macros at every
      - Macros in all
    * - 12
      - 512 x 40
-     - 4
-     - 512
+     - 8
+     - 1,024
    * - 11
      - 256 x 40
-     - 2
-     - 256
+     - 4
+     - 512
    * - 10
      - 128 x 40
-     - 1
-     - 128
+     - 2
+     - 256
    * - 7 to 9
      - 16 to 64 x 40
      - flops
@@ -320,7 +323,7 @@ least ``DMAX`` cycles pass between reset and the first step of a frame
 assertion checks that as well.
 
 With ``BLR_ASAP7_MACROS`` defined, the RAM wrapper builds a 512 x 40 lane from
-four 128 x 64 register-file macros. Only the addressed macro row is read, and
+eight 64 x 64 register-file macros. Only the addressed macro row is read, and
 a registered row select picks its output, so the read latency is one cycle in
 both builds. The unused 24 bits of each macro word are written as zero.
 

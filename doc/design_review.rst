@@ -55,8 +55,8 @@ covering test or run yet. The names are runs of ``make test``.
    * - DR8
      - The bank lanes had no matching macro in the PDK, whose only 1R1W macros are register files of 32 x 46, 64 x 64 and 128 x 64.
      - medium
-     - A 512 x 40 lane maps to four 128 x 64 register files behind the RAM wrapper, with an extra read-mux stage. ``M_MAX`` sizes the lanes, so the reduced build with ``M_MAX`` = 10 has one 128 x 64 register file per lane.
-     - ``make synth`` (512 register-file macros), ``make synth-m10`` (128), ``make pnr`` (reduced-size layout), ``fmtmacro-back_to_back`` and the ``m10-`` runs on the macro models
+     - A 512 x 40 lane maps to eight 64 x 64 register files behind the RAM wrapper, with an extra read-mux stage. The 128 x 64 register file is not used, because the router cannot reach many of its pins. ``M_MAX`` sizes the lanes, so the reduced build with ``M_MAX`` = 10 has two 64 x 64 register files per lane.
+     - ``make synth`` (1,024 register-file macros), ``make synth-m10`` (256), ``make pnr`` (reduced-size layout), ``fmtmacro-back_to_back`` and the ``m10-`` runs on the macro models
    * - DR9
      - Sixteen outstanding bursts could not cover 256-cycle write responses at full rate.
      - medium
