@@ -25,7 +25,7 @@ CHECK_RESULTS := $(PYTHON) $(DV)/tests/run_check.py
 # Python package of that name from the libraries that look for it
 PY_PATH := $(DV)/model:$(DV)/tests
 
-.PHONY: all lint elab test test-model test-unit test-top test-long test-sweep-long clean
+.PHONY: all lint elab test test-model test-sweep-long clean
 
 all: lint elab test
 
@@ -54,6 +54,10 @@ elab-%:
 # test-summary fails on any failed or missing result, failed assertion or
 # simulator error.
 RUNS := $(BUILD)/runs
+
+# Let a run be named from the repository root as build/runs/NAME/status
+build/runs/%/status:
+	@$(MAKE) --no-print-directory $(RUNS)/$*/status
 
 FMT_TESTS := degrees pass_spacing delta_background windows backpressure back_to_back drop diag \
   reset_recovery random_mix
