@@ -20,7 +20,7 @@ ARM_COMMENTS = {"if", "else", "elsif", "case"}
 
 # Builds by run name prefix
 BUILDS = (
-    ("full", ("full-", "perf-", "corner-", "cover-")),
+    ("full", ("full-", "perf-", "corner-", "cover-", "sweep-", "time-")),
     ("noecho", ("noecho-",)),
     ("norcorr", ("norcorr-",)),
     ("unit benches", ("unit-", "fmt-")),
