@@ -1,5 +1,7 @@
 # Bichir-LRP
 
+Release 1.0.
+
 Bichir-LRP is an eight-beam ranging processor for coded continuous-wave
 laser-diode lidar. It drives eight emitter bits with a maximal-length code of
 degree 7 to 12, takes eight 12-bit ADC streams on one clock (450 MHz in the
@@ -23,10 +25,13 @@ it over AXI4-Lite.
 
 - Code LFSR with programmable taps and start phase for m = 7 to 12, eight
   registered emitter bits, and the alignment pattern for diagnostics.
+- Timing on the sample clock while running. A frame whose receive window has
+  a cycle without ADC valid is discarded before the chain and counted.
 - Chips of 1, 2, 4 or 8 samples (integrate-and-dump), a per-beam distance
-  offset of 0 to 63 samples, and clip counting.
-- Two bank sets of eight beam banks, each in eight 512 x 40 lanes behind one
-  1R1W RAM wrapper, switched by owner and never arbitrated.
+  offset of 0 to 63 cycles in delay lines behind the RAM wrapper, and clip
+  counting.
+- Two bank sets of eight beam banks, each in eight lanes of `2^M_MAX / 8` x 40
+  behind one 1R1W RAM wrapper, switched by owner and never arbitrated.
 - In-place Walsh-Hadamard transform at eight words per cycle, and three
   lag-order read-out streams that overlap the statistics of three beams.
 - Background mean and noise over a window, background-subtracted and
@@ -40,12 +45,14 @@ it over AXI4-Lite.
 - AXI4-Lite registers with a staged, checked and shadowed frame
   configuration, counters and one interrupt line.
 - Build options `BLR_ECHO=0` (no echo detector) and `BLR_RCORR=0` (no range
-  correction), both linted, elaborated and tested.
+  correction), both linted, elaborated and tested. `M_MAX` below 12 shrinks
+  the banks for layout.
 
 The specification is `doc/interface.rst`, the design is described in
 `doc/design.rst`, and `doc/design_review.rst` lists the faults found in the
 plan and the tests that cover them. Software finds the register map and
-record layout in `sw/blr_regs.h`.
+record layout in `sw/blr_regs.h`. The testbench and its test plan are
+described in `dv/tests/README.rst`.
 
 ## Using it
 
@@ -54,7 +61,9 @@ make lint           # Verilator -Wall and slang on every build
 make elab           # synthesis lint: no latch, loop, undriven or multiply driven net
 make -j8 test       # reference model self-tests, unit and top-level tests, then a summary
 make -j8 coverage   # the same tests under Verilator: line, branch and cover-point coverage
+make -j8 formal     # SymbiYosys proofs of ownership, ordering and the DMA
 make mutants        # planted one-line faults against the tests
+make test-sweep-long  # top-level runs of a million cycles and more, outside CI
 make synth          # full-size synthesis for ASAP7 at the slow corner, 450 MHz
 make synth-m10      # synthesis of the reduced build that layout runs (M_MAX = 10)
 make pnr            # layout at M_MAX = 10 with its sign-off figures and equivalence check
@@ -63,25 +72,24 @@ make gate-test      # full-size netlist: reset from unknown state and one top-le
 
 The tests use cocotb 2.1 with cocotbext-axi, galois and NumPy
 (`dv/requirements.txt`). `.ci/run` installs them into a virtual environment
-and runs `make lint elab test mutants`. The proprietary tools and the commands
-the project gives them are kept in `tools/`, whose README names the tool and
-version for every step.
+and runs `make lint elab test coverage formal mutants`. The proprietary tools
+and the commands the project gives them are kept in `tools/`, whose README
+names the tool and version for every step.
 
 ## Layout
 
 `make pnr` synthesizes the block with `M_MAX = 10`, places and routes it on
 ASAP7 with the stock OpenROAD flow from `syn/config.mk` and
 `syn/blr_top.sdc`, prints the sign-off figures (`syn/pnr_report.py`) and
-proves the routed netlist equal to its RTL. The full block has about 139,000
+proves the routed netlist equal to its RTL. The full block has about 151,000
 cells, more than the 40,000 up to which a block is laid out whole, so the
 layout runs at the reduced size. That build keeps every unit and the top-level
-wiring, and only the bank lanes shrink with `M_MAX`. The full size is
-synthesized and timed by `make synth`. The layout passes when every net is
-routed, the router reports no DRC violation, and no path timed on the
-extracted wiring has negative setup or hold slack at the slow (WC) or fast
-(BC) corner at 450 MHz. The figures are written as soon as the router is done, so a layout
-that the flow stops on is still reported and its netlist still checked before
-the target fails. A missing report, section or figure fails it too.
+wiring, and only the bank lanes shrink with `M_MAX` (256 register files of 64
+x 64 instead of 1,024). The full size is synthesized and timed by `make
+synth`. The layout passes when every net is routed, the router reports no DRC
+violation, and no path timed on the extracted wiring has negative setup or
+hold slack at the slow (WC) or fast (BC) corner at 450 MHz. A missing report,
+section or figure fails it.
 
 The constraints give every port separate minimum and maximum delays. The
 reset is left untimed until placement has buffered its net, and is timed
@@ -94,7 +102,6 @@ ready and valid, `o_emit` and `o_irq` are known and low in reset and known
 after it, with the platform's cell models. The top-level test
 `test_single_echo` then runs on the same netlist with the project's own
 flip-flop models (`dv/gate`), because the kit's make it far too slow.
-`tools/README.rst` names the tools that run each step.
 
 ## Measured results
 
@@ -103,48 +110,48 @@ The tests ran on the simulator with the design's assertions enabled.
 
 | Result | Figure | Measured by |
 | --- | --- | --- |
-| Tests | 76 passed, 0 failed (model self-tests separately: 25 passed) | `make test` |
-| Planted faults | 30 drawn, 28 killed, 2 proven equivalent, none waived | `make mutants` |
-| Throughput target: m = 12, D = 1, 16 periods, AWREADY and WREADY low 30 %, responses up to 256 cycles late | 3 frames, no drop, no overrun, chain 59,790 to 60,068 cycles per 65,520-sample frame (margin at least 8.3 %) | `make test` (`perf-target_rate`) |
-| Window of all 4,095 lags at m = 12 | margin at least 3,772 cycles (5.8 %), no overrun | `make test` (`perf-full_window`) |
+| Tests | 107 passed, 0 failed in 88 runs (model self-tests separately: 31 passed) | `make test` |
+| Line and branch coverage of `rtl/`, merged over the shipped builds | 99.5 % of lines (2,556 of 2,570), 99.1 % of branches (919 of 927), 58 of 58 cover points hit, 100 tests passed under Verilator | `make coverage` |
+| Formal proofs | 7 runs pass: 6 unbounded (PDR or k-induction of length 3), the DMA packer FIFO bounded at depth 20, about 1 minute in all | `make formal` |
+| Planted faults | 30 rows (one redrawn because its line is gone), 28 killed, 2 proven equivalent, none waived | `make mutants` |
+| Throughput target: m = 12, D = 1, 16 periods, AWREADY and WREADY low 30 %, responses up to 256 cycles late | 3 frames, no drop, no overrun, chain 60,033 to 60,086 cycles per 65,520-cycle frame (margin at least 8.3 %) | `make test` (`perf-target_rate`) |
+| Window of all 4,095 lags at m = 12 | margin at least 3,766 cycles (5.7 %), no overrun | `make test` (`perf-full_window`) |
 | Smallest accepted frame with the widest window, m = 7 to 11 | no overrun, margin 41.5 % (m = 7) down to 11.3 % (m = 10) | `make test` (`perf-min_frame_m7` to `_m11`) |
 | Write channel with every response 256 cycles late | one beat per cycle through each profile stream, 0.83 beats per cycle over a whole entry | `make test` (`perf-bus_utilization`) |
-| Transform of one beam | ``m x 2^m / 8 + 5`` cycles (117 at m = 7, 6,149 at m = 12) | `make test` (`fmt-degrees`) |
+| A gap in ADC valid at m = 12, target 3,000 cycles away | the frame is discarded and counted 72 cycles after its windows close, and the next frames land at lag 3,000 | `make test` (`time-dr11_target`) |
+| Transform of one beam | `m x 2^m / 8 + 5` cycles (117 at m = 7, 6,149 at m = 12) | `make test` (`fmt-degrees`) |
 | Profiles | bit-exact to the model, within 0.5 output LSB of float64 | every record of `make test` |
 | Echo position | within 1/64 bin of the float64 parabola, 1-LSB echo listed beside a 2,000-LSB echo | `make test` (`corner-echo_cases`) |
-| Synthesis, ASAP7 slow corner, 450 MHz, full size | 139,240 cells, 160,639 um2 (140,896 um2 of it in macros), 512 register-file macros, no latch | `make synth SYNTH_THREADS=2` |
-| Worst setup slack, full size | +38.8 ps by the synthesis estimate with clock tree and port buffers, -202.2 ps against the ideal clock before repair (register-unit counters) | `make synth SYNTH_THREADS=2` |
-| Synthesis of the layout build, `M_MAX` = 10 | 118,412 cells, 52,910 um2, 128 register-file macros, no latch | `make synth-m10 SYNTH_THREADS=2` |
-| Butterfly adder of the transform (`u_fmt.u_xform`, `op_upper_r` to `low_sum_r`) | +471.9 ps against the ideal clock before repair | `make synth-unit-fmt SYNTH_THREADS=2` |
-
-On 8 cores `.ci/run` (install, lint, elab, test and mutants) takes about 10.5 minutes.
+| Synthesis, ASAP7 slow corner, 450 MHz, full size | 150,965 cells, 256,240 um2, 1,024 register-file macros, no latch | `make synth` |
+| Worst setup slack, full size | +51.7 ps by the synthesis estimate with clock tree and port buffers, -367.9 ps against the ideal clock before repair (bank write-data select) | `make synth` |
+| Layout, `M_MAX` = 10 | die 198,093 um2, 182,335 cells, 256 macros, every net routed, no router DRC violation | `make pnr` |
+| Worst slack on extracted wiring, `M_MAX` = 10 | WC: setup +128.3 ps, hold +31.9 ps. BC: setup +551.5 ps, hold +10.4 ps | `make pnr` |
+| Routed netlist against its RTL | equal | `make pnr` |
+| Full-size netlist from unknown state | every ready, valid, `o_emit` and `o_irq` known after reset, `test_single_echo` passes | `make gate-test` |
 
 ## Known issues
 
 Each item below is a known limit of this release.
 
-- A gap in ADC valid pauses the code but not the light in flight, so returns
-  that arrive after a gap land one lag early (design review DR11). The block
-  counts valid samples and has no valid-cadence monitor yet.
-- The event counters of the register unit (`u_csr`, from `aw_full_r` and
-  `w_full_r` to `overruns_r`, `drops_r`, `bus_errors_r` and `frames_r`) miss
-  the ideal clock by up to 202.2 ps in `make synth` before repair. They meet
-  by the synthesis estimate (+38.8 ps).
-- The layout of the reduced build does not pass sign-off. The router leaves
-  spacing violations and shorts at the pins of the 128 x 64 register-file
-  macros, whose abstract places 79 of its 210 signal pins within 0.05 um of
-  its own M4 power stripes. The 64 x 64 and 32 x 46
-  register files have no such pins. Extraction refuses the faulty wiring, so
-  the layout is timed on the global route, where every corner meets setup
-  and hold.
-- A build with `M_MAX` below 12 stores at most `2^M_MAX` samples of a
-  diagnostic frame, and `m10-registers` fails because the test expects the ID
-  and the accepted degrees of the full build.
-- Line and branch coverage and the formal proofs are not set up yet.
+- The full-size build misses the ideal clock before repair by 367.9 ps on the
+  select of the bank write data (`u_accum.set_state_r` to the `wdata_in` pins
+  of the register files), a net that fans out to 1,024 macros. It meets by
+  the synthesis estimate with buffering (+51.7 ps), and the layout build
+  meets on extracted wiring, but the full size is not laid out.
 - A diagnostic frame needs about `8 x min(4096, frame)` cycles to write, so
   shorter diagnostic frames are followed by overruns, as the specification
   states.
-- Not tested: a RING_RD write in the cycle of a claim, and back-pressure on
-  the register port's B and R channels. The p1 exponent above zero is
-  reached only in the post-processing unit test, because the top level needs
-  about a million cycles for it.
+- Three top-level runs are too long for CI and run only in `make
+  test-sweep-long`: the p1 shift above zero (1.04 million cycles, passed in 9
+  minutes), the interrupt handler at the target rate past a full ring (18
+  frames, passed in 12 minutes) and full-scale input with `PERIODS x D` =
+  65,536 (8.3 million cycles, about 50 to 100 minutes, run only with 30
+  periods). In CI the p1 shift is reached by the post-processing unit test,
+  and the handler runs for 4 frames at the target rate. A p1 exponent above
+  zero cannot occur, because `|p1|` stays below 2^28 amplitude units, so its
+  mantissa always fits at an exponent of zero or below.
+- The DMA packer FIFO is proved free of overflow and underflow only to a depth
+  of 20 cycles, because its unbounded proof did not finish. The progress
+  bounds (a frame released within `8 x t_x(m) + 64` cycles of its handoff
+  while its streams are not held, GO cleared reaching idle) are checked in
+  simulation only.
