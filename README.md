@@ -129,6 +129,9 @@ The tests ran on the simulator with the design's assertions enabled.
 | Routed netlist against its RTL | equal | `make pnr` |
 | Full-size netlist from unknown state | every ready, valid, `o_emit` and `o_irq` known after reset, `test_single_echo` passes | `make gate-test` |
 
+On 8 cores `.ci/run` (install, lint, elab, test, coverage, formal and mutants)
+took 15.5 minutes.
+
 ## Known issues
 
 Each item below is a known limit of this release.
