@@ -587,23 +587,7 @@ module blr_dma_formal
 
 endmodule
 
-`ifdef PROVE_QUEUE_SHAPE
-bind blr_dma_formal.u_dma.u_burst_fifo blr_fifo_props #(
-    .DEPTH  (DEPTH),
-    .COUNT_W(COUNT_W),
-    .PTR_W  (PTR_W)
-) u_fifo_props (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push(i_push),
-    .i_pop(i_pop),
-    .i_empty(empty_r),
-    .i_full(full_r),
-    .i_count(count_r),
-    .i_wr_ptr(wr_ptr_r),
-    .i_rd_ptr(rd_ptr_r)
-);
-`elsif PROVE_QUEUES
+`ifdef PROVE_QUEUES
 bind blr_dma_formal.u_dma.u_burst_fifo blr_fifo_props #(
     .DEPTH  (DEPTH),
     .COUNT_W(COUNT_W),
@@ -621,23 +605,7 @@ bind blr_dma_formal.u_dma.u_burst_fifo blr_fifo_props #(
 );
 `endif
 
-`ifdef PROVE_BEATS
-bind blr_dma_formal.u_dma.u_wdata.u_cmd_fifo blr_fifo_props #(
-    .DEPTH  (DEPTH),
-    .COUNT_W(COUNT_W),
-    .PTR_W  (PTR_W)
-) u_fifo_props (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push(i_push),
-    .i_pop(i_pop),
-    .i_empty(empty_r),
-    .i_full(full_r),
-    .i_count(count_r),
-    .i_wr_ptr(wr_ptr_r),
-    .i_rd_ptr(rd_ptr_r)
-);
-`elsif PROVE_QUEUES
+`ifdef PROVE_QUEUES
 bind blr_dma_formal.u_dma.u_wdata.u_cmd_fifo blr_fifo_props #(
     .DEPTH  (DEPTH),
     .COUNT_W(COUNT_W),
