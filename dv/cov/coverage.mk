@@ -115,6 +115,10 @@ $(COV_RUNS)/sweep-%/status: $(COV_MODELS)/full/Vtop
 $(COV_RUNS)/time-%/status: $(COV_MODELS)/full/Vtop
 	$(call cov_run,$(@D),full,blr_tb_top,test_timebase,$(PY_PATH),test_timebase\.test_$*$$)
 
+# Let a run be named from the repository root as build/coverage/runs/NAME/status
+build/coverage/runs/%/status:
+	@$(MAKE) --no-print-directory $(COV_RUNS)/$*/status
+
 # Every run of make test on the shipped builds. The reduced layout build and
 # the macro models are left out, because coverage is counted on the shipped RTL.
 COV_RUN_DIRS = $(addprefix $(COV_RUNS)/,$(filter-out m10-% m10perf-% fmtm10-% fmtmacro-%,$(RUN_NAMES)))

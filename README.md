@@ -148,9 +148,11 @@ Each item below is a known limit of this release.
   test-sweep-long`: the p1 shift above zero (1.04 million cycles, passed in 9
   minutes), the interrupt handler at the target rate past a full ring (18
   frames, passed in 12 minutes) and full-scale input with `PERIODS x D` =
-  65,536 (8.3 million cycles, about 50 to 100 minutes, run only with 30
-  periods). In CI the p1 shift is reached by the post-processing unit test,
-  and the handler runs for 4 frames at the target rate. A p1 exponent above
+  65,536 (8.3 million cycles). The full-scale run passed under Verilator with
+  assertions on in 29 minutes (`make build/coverage/runs/sweep-full_scale/status`)
+  and was not run to its end on the simulator, where it needs an estimated 50
+  to 100 minutes. In CI the p1 shift is reached by the post-processing unit
+  test, and the handler runs for 4 frames at the target rate. A p1 exponent above
   zero cannot occur, because `|p1|` stays below 2^28 amplitude units, so its
   mantissa always fits at an exponent of zero or below.
 - The DMA packer FIFO is proved free of overflow and underflow only to a depth
