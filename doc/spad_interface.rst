@@ -203,6 +203,29 @@ the frame:
 Every count, ``E``, ``C`` and ``A`` fits 16 bits unsigned, since ``S`` is at
 most 65,535, and ``A[b] >= h[b]``.
 
+Rate accuracy
+~~~~~~~~~~~~~
+
+When the photons of a channel arrive as a Poisson process, a shot that is
+still armed at bin ``b`` finds a photon there with a probability ``p[b]``
+that depends neither on its gate delay nor on the earlier bins. ``h[b]`` is
+then a binomial count of ``A[b]`` trials, and ``r[b] / 2^15`` estimates
+``p[b]`` whatever the step table and the pile-up. On the bins that hold
+background alone, the block meets its background-rate target in this form:
+
+* Pooled over the observed bins of one step (from the step's gate bin to the
+  bin before the next higher gate bin, or to the last bin), the rate ``sum of
+  h[b] / sum of A[b]`` is within 4 standard deviations of the mean ``p`` of
+  those bins, where one standard deviation is ``sqrt(p x (1 - p) / sum of
+  A[b])``.
+* In every observed bin, the probability that a binomial count of ``A[b]``
+  trials at ``p[b]`` lies at ``h[b]`` or beyond, on the side of the mean where
+  ``h[b]`` lies, is above ``10^-7``.
+
+The limit on a single bin is a tail probability rather than a number of
+standard deviations, because a frame holds thousands of bins, many of them
+armed by only a few shots.
+
 Background rate
 ~~~~~~~~~~~~~~~
 

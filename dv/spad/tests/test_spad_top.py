@@ -410,7 +410,7 @@ async def thesis_case(dut, kind, scale):
                 excess = abs(h / armed - p) / sigma
                 worst = max(worst, excess)
                 assert excess <= 4, f"{kind} channel {chan.channel} step {i}: rate {h / armed:.4f}, truth {p:.4f}, {excess:.1f} sigma"
-            # Every background bin's rate is a plausible draw: two-sided binomial tail above 1e-7
+            # Every background bin's count is a plausible draw: binomial tail on its side of the mean above 1e-7
             for b in range(cfg.nb):
                 if 194 <= b <= 210 or chan.armed[b] == 0:
                     continue
