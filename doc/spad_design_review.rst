@@ -21,7 +21,7 @@ test or run that covers it. The names are runs of ``make test``.
      - A global threshold on corrected rates listed noise from thinly armed bins. With 8 steps at delays 0, 512 and so on, shot counts 1, 3, ... 15 and background 0.002 per bin, one photon at bin 100 in a bin armed by one shot read as rate 1.0 and became the largest echo, ahead of a real target at bin 2,000.
      - high
      - Detection tests the counts: ``D^2 > (ECHO_K/16)^2 x max(B, 1)`` over ``W`` bins with ``B = mu x V``. Peaks are placed on the rates.
-     - ``spad-sparse_steps`` (with the shot counts multiplied by 8, because with the counts 1 to 15 no bin near 2,000 has enough armed shots for a target to pass ECHO_K 6)
+     - ``spad-sparse_single_photon`` (the counts 1 to 15 with the photon placed at bin 100, which is never listed), ``spad-sparse_steps`` (the counts multiplied by 8, at which the target at 2,000 is the first echo, because with the counts 1 to 15 no bin near 2,000 has enough armed shots for a target to pass ECHO_K 6)
    * - SR2
      - A front end slower than SHOT_PERIOD had its results slide into later shots, credited to a later delay, with every error counter at zero.
      - high

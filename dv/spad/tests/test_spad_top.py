@@ -493,6 +493,47 @@ async def test_sparse_steps(dut):
 
 
 @cocotb.test()
+async def test_sparse_single_photon(dut):
+    # SR1 at its own shot counts 1, 3, ... 15. The single shot of the first step is answered with a photon at
+    # bin 100 on every channel, so that bin holds one photon of one armed shot and reads as rate 1.0.
+    photon = 100
+    first_step_end = 512
+    targets = {c: [(2000, 2, 2.0)] for c in range(0, 16, 2)}
+    bench = await setup(dut, 900000, target_scene(per_code_rate(0.002), targets))
+
+    def answer(shot, strobe):
+        cycle, tag, delay, range_end = strobe
+        if delay:
+            return None
+        every = (1 << bench.channels) - 1
+        return [sm.Result(cycle + bench.frontend.rng.randint(1, 64), tag, every, [photon] * bench.channels)]
+
+    bench.frontend.answer_hook = answer
+    cfg = small_config(bench.channels, range_end=4096, steps=[(512 * i, 2 * i + 1) for i in range(8)], width=4,
+                       bg_lo=3584, bg_hi=4095, raw=1)
+    bench.log.info("shot counts %s, photon at bin %d", [shots for _, shots in cfg.used_steps], photon)
+    await bench.start(cfg)
+    done = await bench.run_frames(3)
+    for frame, used, products, _ in done:
+        for chan in products:
+            where = f"frame {frame.number} channel {chan.channel}"
+            # Check that the case occurred: one photon, one armed shot, rate 1.0
+            assert (chan.hist[photon], chan.armed[photon], chan.rate[photon]) == (1, 1, sm.RATE_ONE), (
+                f"{where}: bin {photon} holds {chan.hist[photon]} of {chan.armed[photon]} armed, rate {chan.rate[photon]}")
+            # Check that only the count test keeps it out, since its position is otherwise an edge peak
+            at = photon - used.width + 1
+            assert chan.valid[at - 1] and chan.valid[at] and not chan.valid[at + 1], (
+                f"{where}: valid positions {chan.valid[at - 1:at + 2]} from {at - 1}")
+            assert chan.s[at] == sm.RATE_ONE > chan.s[at - 1], f"{where}: sums {chan.s[at - 1:at + 1]} from {at - 1}"
+            assert not chan.significant[at], f"{where}: position {at} is significant"
+            early = [round(echo[0] / 64, 2) for echo in chan.echoes if echo[0] < 64 * first_step_end]
+            assert not early, f"{where}: echoes {early} in the bins of the single-shot step"
+            bench.log.info("%s: rate %d at bin %d, echoes %s", where, chan.rate[photon], photon,
+                           [round(pos / 64, 2) for pos, _, _, _ in chan.echoes])
+    await finish(bench)
+
+
+@cocotb.test()
 async def test_config_changes(dut):
     bench = await setup(dut, 900000, target_scene(per_code_rate(0.004), {c: [(30 + c, 2, 1.0)] for c in range(16)}))
     first = small_config(bench.channels)
