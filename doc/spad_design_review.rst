@@ -65,8 +65,8 @@ test or run that covers it. The names are runs of ``make test``.
    * - SR10
      - Under background the kept peak can lie anywhere on the plateau of a return, up to ``(W - 1)/2`` bins from the return.
      - medium
-     - Not fixed. The plan fixes the parabolic position on the sums, and the specification now states the bound.
-     - the Poisson scenes check the first echo within ``(W - 1)/2 + 1`` bins of the return
+     - Not fixed. The plan fixes the parabolic position on the sums. The specification now states the bound and advises a ``W`` equal to the return's width in bins, at which the sums have one peak and the bound does not apply.
+     - ``spad-matched_width`` (``W`` equal to the return's width, first echo within one bin of the return), and the other Poisson scenes check the first echo within ``(W - 1)/2 + 1`` bins of the return
    * - SR11
      - A run of equal sums longer than 32 positions (a flat return 48 bins wide at ``W`` = 16) is not a peak.
      - low

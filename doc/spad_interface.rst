@@ -297,6 +297,20 @@ with a position between them that is not significant give two entries.
 Under background the kept peak can lie anywhere on the plateau of a return,
 so its ``POS`` can differ from the return's bin by up to ``(W - 1) / 2``
 bins. An edge peak is placed at the center of its run, with the same bound.
+
+Choosing the width
+~~~~~~~~~~~~~~~~~~
+
+Set WIDTH to the width of the expected return in bins, which is its width in
+codes (the laser pulse and the timing spread of the receiver) divided by
+``2^BIN_SHIFT``. The moving sum of a flat return ``w`` bins wide is flat over
+``|W - w| + 1`` positions, so only ``W = w`` gives it a single maximum, at the
+position whose ``W`` bins cover the return. Background then has no plateau
+to move the peak across, the bound above does not apply, and ``POS`` lies
+within one bin of the return's center as long as the return's bins keep some
+tens of armed shots. A larger ``W`` only adds background to every sum, and a
+smaller one lowers the excess of the return.
+
 Registers
 ---------
 

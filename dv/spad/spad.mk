@@ -8,7 +8,7 @@ SPAD_PY_PATH := $(PY_PATH):$(SPAD_DV)/model:$(SPAD_DV)/tests
 # Tests by module. Each runs in its own simulator run, build/runs/spad-NAME.
 SPAD_TOP_TESTS := basic every_shift widths peak_edges two_targets saturated_return broken_plateau \
   bins_before_gate bg_empty thesis_uniform thesis_background thesis_detection sparse_steps sparse_single_photon \
-  config_changes \
+  matched_width config_changes \
   long_to_short go_clear ring_full bus_error reset_mid_frame reset_mid_chain reset_mid_burst random_init \
   one_channel go_while_clearing long_runs stop_while_waiting random_mix_a random_mix_b random_mix_c \
   ring_wrap ring_full_slow max_shots
@@ -18,7 +18,7 @@ SPAD_PERF_TESTS := throughput
 SPAD_FAULT_TESTS := ready_after_valid
 
 # The longest runs come first so that make -j starts them early
-SPAD_LONG_TESTS := max_shots throughput random_mix_c sparse_single_photon sparse_steps
+SPAD_LONG_TESTS := max_shots throughput random_mix_c sparse_single_photon matched_width sparse_steps
 SPAD_RUN_NAMES := $(addprefix spad-,$(SPAD_LONG_TESTS) \
   $(filter-out $(SPAD_LONG_TESTS),$(SPAD_PERF_TESTS) $(SPAD_TOP_TESTS) $(SPAD_PORT_TESTS) \
   $(SPAD_FAULT_TESTS)))

@@ -534,6 +534,42 @@ async def test_sparse_single_photon(dut):
 
 
 @cocotb.test()
+async def test_matched_width(dut):
+    # SR10 guidance: with W equal to the return's width in bins the moving sum has one peak, at the return.
+    # Every return is 8 codes wide, run at BIN_SHIFT 0 with W 8 and at BIN_SHIFT 2 with W 2.
+    codes = 8
+    strength = 1.5
+    returns = [24, 152, 280, 24]
+    backgrounds = [0.002, 0.004, 0.006, 0.01]
+
+    def scene(channels):
+        built = Scene(channels, seed=10, background=0.0)
+        for channel in range(channels):
+            built.set_background(channel, 0, 4095, per_code_rate(backgrounds[channel % 4]))
+            built.add_return(channel, returns[channel % 4], codes, strength)
+        return built
+
+    bench = await setup(dut, 900000, scene)
+    steps = [(0, 96), (128, 96), (256, 96), (384, 64)]
+    configs = [small_config(bench.channels, range_end=512, bin_shift=shift, steps=steps, width=codes >> shift,
+                            bg_lo=384 >> shift, bg_hi=(512 >> shift) - 1) for shift in (0, 2)]
+
+    def check(frame, cfg, products):
+        w = cfg.width
+        for chan in products:
+            center = (returns[chan.channel % 4] >> cfg.bin_shift) + (w - 1) / 2.0
+            first = chan.echoes[0][0] / 64 if chan.echoes else None
+            assert first is not None and abs(first - center) <= 1, (
+                f"frame {frame.number} W {w} channel {chan.channel}: first echo at {first}, return at {center}, "
+                f"echoes {chan.echoes}")
+        bench.log.info("frame %d BIN_SHIFT %d W %d: first echoes %s", frame.number, cfg.bin_shift, w,
+                       [round(chan.echoes[0][0] / 64, 2) for chan in products])
+
+    await run_configs(bench, configs, 2, check)
+    await finish(bench)
+
+
+@cocotb.test()
 async def test_config_changes(dut):
     bench = await setup(dut, 900000, target_scene(per_code_rate(0.004), {c: [(30 + c, 2, 1.0)] for c in range(16)}))
     first = small_config(bench.channels)
