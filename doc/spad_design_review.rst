@@ -21,7 +21,7 @@ test or run that covers it. The names are runs of ``make test``.
      - A global threshold on corrected rates listed noise from thinly armed bins. With 8 steps at delays 0, 512 and so on, shot counts 1, 3, ... 15 and background 0.002 per bin, one photon at bin 100 in a bin armed by one shot read as rate 1.0 and became the largest echo, ahead of a real target at bin 2,000.
      - high
      - Detection tests the counts: ``D^2 > (ECHO_K/16)^2 x max(B, 1)`` over ``W`` bins with ``B = mu x V``. Peaks are placed on the rates.
-     - ``spad-sparse_steps`` (with the shot counts multiplied by 8, because with the counts 1 to 15 no bin near 2,000 has enough armed shots for a target to pass ECHO_K 6)
+     - ``spad-sparse_single_photon`` (the counts 1 to 15 with the photon placed at bin 100, which is never listed), ``spad-sparse_steps`` (the counts multiplied by 8, at which the target at 2,000 is the first echo, because with the counts 1 to 15 no bin near 2,000 has enough armed shots for a target to pass ECHO_K 6)
    * - SR2
      - A front end slower than SHOT_PERIOD had its results slide into later shots, credited to a later delay, with every error counter at zero.
      - high
@@ -65,8 +65,8 @@ test or run that covers it. The names are runs of ``make test``.
    * - SR10
      - Under background the kept peak can lie anywhere on the plateau of a return, up to ``(W - 1)/2`` bins from the return.
      - medium
-     - Not fixed. The plan fixes the parabolic position on the sums, and the specification now states the bound.
-     - the Poisson scenes check the first echo within ``(W - 1)/2 + 1`` bins of the return
+     - Not fixed. The plan fixes the parabolic position on the sums. The specification now states the bound and advises a ``W`` equal to the return's width in bins, at which the sums have one peak and the bound does not apply.
+     - ``spad-matched_width`` (``W`` equal to the return's width, first echo within one bin of the return), and the other Poisson scenes check the first echo within ``(W - 1)/2 + 1`` bins of the return
    * - SR11
      - A run of equal sums longer than 32 positions (a flat return 48 bins wide at ``W`` = 16) is not a peak.
      - low

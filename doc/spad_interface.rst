@@ -203,6 +203,29 @@ the frame:
 Every count, ``E``, ``C`` and ``A`` fits 16 bits unsigned, since ``S`` is at
 most 65,535, and ``A[b] >= h[b]``.
 
+Rate accuracy
+~~~~~~~~~~~~~
+
+When the photons of a channel arrive as a Poisson process, a shot that is
+still armed at bin ``b`` finds a photon there with a probability ``p[b]``
+that depends neither on its gate delay nor on the earlier bins. ``h[b]`` is
+then a binomial count of ``A[b]`` trials, and ``r[b] / 2^15`` estimates
+``p[b]`` whatever the step table and the pile-up. On the bins that hold
+background alone, the block meets its background-rate target in this form:
+
+* Pooled over the observed bins of one step (from the step's gate bin to the
+  bin before the next higher gate bin, or to the last bin), the rate ``sum of
+  h[b] / sum of A[b]`` is within 4 standard deviations of the mean ``p`` of
+  those bins, where one standard deviation is ``sqrt(p x (1 - p) / sum of
+  A[b])``.
+* In every observed bin, the probability that a binomial count of ``A[b]``
+  trials at ``p[b]`` lies at ``h[b]`` or beyond, on the side of the mean where
+  ``h[b]`` lies, is above ``10^-7``.
+
+The limit on a single bin is a tail probability rather than a number of
+standard deviations, because a frame holds thousands of bins, many of them
+armed by only a few shots.
+
 Background rate
 ~~~~~~~~~~~~~~~
 
@@ -274,6 +297,20 @@ with a position between them that is not significant give two entries.
 Under background the kept peak can lie anywhere on the plateau of a return,
 so its ``POS`` can differ from the return's bin by up to ``(W - 1) / 2``
 bins. An edge peak is placed at the center of its run, with the same bound.
+
+Choosing the width
+~~~~~~~~~~~~~~~~~~
+
+Set WIDTH to the width of the expected return in bins, which is its width in
+codes (the laser pulse and the timing spread of the receiver) divided by
+``2^BIN_SHIFT``. The moving sum of a flat return ``w`` bins wide is flat over
+``|W - w| + 1`` positions, so only ``W = w`` gives it a single maximum, at the
+position whose ``W`` bins cover the return. Background then has no plateau
+to move the peak across, the bound above does not apply, and ``POS`` lies
+within one bin of the return's center as long as the return's bins keep some
+tens of armed shots. A larger ``W`` only adds background to every sum, and a
+smaller one lowers the excess of the return.
+
 Registers
 ---------
 

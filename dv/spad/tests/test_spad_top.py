@@ -410,7 +410,7 @@ async def thesis_case(dut, kind, scale):
                 excess = abs(h / armed - p) / sigma
                 worst = max(worst, excess)
                 assert excess <= 4, f"{kind} channel {chan.channel} step {i}: rate {h / armed:.4f}, truth {p:.4f}, {excess:.1f} sigma"
-            # Every background bin's rate is a plausible draw: two-sided binomial tail above 1e-7
+            # Every background bin's count is a plausible draw: binomial tail on its side of the mean above 1e-7
             for b in range(cfg.nb):
                 if 194 <= b <= 210 or chan.armed[b] == 0:
                     continue
@@ -489,6 +489,83 @@ async def test_sparse_steps(dut):
                     f"channel {chan.channel}: echo at bin {center} with only {chan.armed[center]} armed shots")
             bench.log.info("frame %d channel %d echoes %s", frame.number, chan.channel,
                            [round(pos / 64, 2) for pos, _, _, _ in chan.echoes])
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_sparse_single_photon(dut):
+    # SR1 at its own shot counts 1, 3, ... 15. The single shot of the first step is answered with a photon at
+    # bin 100 on every channel, so that bin holds one photon of one armed shot and reads as rate 1.0.
+    photon = 100
+    first_step_end = 512
+    targets = {c: [(2000, 2, 2.0)] for c in range(0, 16, 2)}
+    bench = await setup(dut, 900000, target_scene(per_code_rate(0.002), targets))
+
+    def answer(shot, strobe):
+        cycle, tag, delay, range_end = strobe
+        if delay:
+            return None
+        every = (1 << bench.channels) - 1
+        return [sm.Result(cycle + bench.frontend.rng.randint(1, 64), tag, every, [photon] * bench.channels)]
+
+    bench.frontend.answer_hook = answer
+    cfg = small_config(bench.channels, range_end=4096, steps=[(512 * i, 2 * i + 1) for i in range(8)], width=4,
+                       bg_lo=3584, bg_hi=4095, raw=1)
+    bench.log.info("shot counts %s, photon at bin %d", [shots for _, shots in cfg.used_steps], photon)
+    await bench.start(cfg)
+    done = await bench.run_frames(3)
+    for frame, used, products, _ in done:
+        for chan in products:
+            where = f"frame {frame.number} channel {chan.channel}"
+            # Check that the case occurred: one photon, one armed shot, rate 1.0
+            assert (chan.hist[photon], chan.armed[photon], chan.rate[photon]) == (1, 1, sm.RATE_ONE), (
+                f"{where}: bin {photon} holds {chan.hist[photon]} of {chan.armed[photon]} armed, rate {chan.rate[photon]}")
+            # Check that only the count test keeps it out, since its position is otherwise an edge peak
+            at = photon - used.width + 1
+            assert chan.valid[at - 1] and chan.valid[at] and not chan.valid[at + 1], (
+                f"{where}: valid positions {chan.valid[at - 1:at + 2]} from {at - 1}")
+            assert chan.s[at] == sm.RATE_ONE > chan.s[at - 1], f"{where}: sums {chan.s[at - 1:at + 1]} from {at - 1}"
+            assert not chan.significant[at], f"{where}: position {at} is significant"
+            early = [round(echo[0] / 64, 2) for echo in chan.echoes if echo[0] < 64 * first_step_end]
+            assert not early, f"{where}: echoes {early} in the bins of the single-shot step"
+            bench.log.info("%s: rate %d at bin %d, echoes %s", where, chan.rate[photon], photon,
+                           [round(pos / 64, 2) for pos, _, _, _ in chan.echoes])
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_matched_width(dut):
+    # SR10 guidance: with W equal to the return's width in bins the moving sum has one peak, at the return.
+    # Every return is 8 codes wide, run at BIN_SHIFT 0 with W 8 and at BIN_SHIFT 2 with W 2.
+    codes = 8
+    strength = 1.5
+    returns = [24, 152, 280, 24]
+    backgrounds = [0.002, 0.004, 0.006, 0.01]
+
+    def scene(channels):
+        built = Scene(channels, seed=10, background=0.0)
+        for channel in range(channels):
+            built.set_background(channel, 0, 4095, per_code_rate(backgrounds[channel % 4]))
+            built.add_return(channel, returns[channel % 4], codes, strength)
+        return built
+
+    bench = await setup(dut, 900000, scene)
+    steps = [(0, 96), (128, 96), (256, 96), (384, 64)]
+    configs = [small_config(bench.channels, range_end=512, bin_shift=shift, steps=steps, width=codes >> shift,
+                            bg_lo=384 >> shift, bg_hi=(512 >> shift) - 1) for shift in (0, 2)]
+
+    def check(frame, cfg, products):
+        w = cfg.width
+        for chan in products:
+            center = (returns[chan.channel % 4] >> cfg.bin_shift) + (w - 1) / 2.0
+            first = chan.echoes[0][0] / 64 if chan.echoes else None
+            assert first is not None and abs(first - center) <= 1, (
+                f"frame {frame.number} W {w} channel {chan.channel}: first echo at {first}, return at {center}, "
+                f"echoes {chan.echoes}")
+        bench.log.info("frame %d BIN_SHIFT %d W %d: first echoes %s", frame.number, cfg.bin_shift, w,
+                       [round(chan.echoes[0][0] / 64, 2) for chan in products])
+
+    await run_configs(bench, configs, 2, check)
     await finish(bench)
 
 
