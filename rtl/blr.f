@@ -22,6 +22,7 @@ blr_post_full.sv
 blr_post_out.sv
 blr_post.sv
 blr_dma_pack.sv
+blr_dma_beats.sv
 blr_dma_wdata.sv
 blr_dma.sv
 blr_check.sv

@@ -41,7 +41,7 @@ module blr_dma_wdata
     input logic i_axi_wready
 );
 
-  localparam int CMD_COUNT_W = $clog2(CMD_DEPTH + 1);
+  localparam int SRC_W = $bits(dma_src_e);
   localparam int HDR_BEAT_W = $clog2(HDR_WORDS);
   localparam int ECHO_SEL_W = $clog2(MAX_ECHOES);
 
@@ -53,20 +53,11 @@ module blr_dma_wdata
   localparam int HDR_W_NOISE_FRAC = 4;
   localparam int HDR_W_ECHO = 8;
 
-  logic cmd_pop;
-  dma_wcmd_t cmd_head;
-  logic cmd_empty;
-  logic [CMD_COUNT_W-1:0] cmd_count;
-  logic act_r;
-  dma_src_e src_r;
-  logic [BEAT_W-1:0] len_r;
-  logic [BEAT_W-1:0] beat_r;
-  logic free;
-  logic take;
+  logic [SRC_W-1:0] tag;
+  dma_src_e src;
+  logic [BEAT_W-1:0] beat;
   logic last_beat;
-  logic wvalid_r;
-  logic [AXI_DATA_W-1:0] wdata_r;
-  logic wlast_r;
+  logic take;
   logic [AXI_DATA_W-1:0] word;
 
   blr_hdr_t hdr_masked;
@@ -78,66 +69,35 @@ module blr_dma_wdata
   desc_word0_t desc_word0;
   desc_word1_t desc_word1;
 
-  blr_fifo #(
-      .WIDTH($bits(dma_wcmd_t)),
-      .DEPTH(CMD_DEPTH)
-  ) u_cmd_fifo (
+  blr_dma_beats #(
+      .CMD_DEPTH(CMD_DEPTH),
+      .TAG_W(SRC_W),
+      .BEAT_W(BEAT_W),
+      .DATA_W(AXI_DATA_W)
+  ) u_beats (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_push(i_cmd_push),
-      .i_push_data(i_cmd),
-      .i_pop(cmd_pop),
-      .o_pop_data(cmd_head),
-      .o_empty(cmd_empty),
-      .o_full(o_cmd_full),
-      .o_count(cmd_count)
+      .i_cmd_push(i_cmd_push),
+      .i_cmd_tag(i_cmd.src),
+      .i_cmd_len(i_cmd.len),
+      .o_cmd_full(o_cmd_full),
+      .o_tag(tag),
+      .o_beat(beat),
+      .o_last(last_beat),
+      .o_take(take),
+      .i_word(word),
+      .o_axi_wdata(o_axi_wdata),
+      .o_axi_wstrb(o_axi_wstrb),
+      .o_axi_wlast(o_axi_wlast),
+      .o_axi_wvalid(o_axi_wvalid),
+      .i_axi_wready(i_axi_wready)
   );
 
-  // Step through the current burst, loading the next command on its last beat
-  assign free = !wvalid_r || i_axi_wready;
-  assign take = free && act_r;
-  assign last_beat = beat_r == len_r;
-  assign cmd_pop = !cmd_empty && (!act_r || (take && last_beat));
-  assign o_prof_pop = take && (src_r == SRC_PROF);
+  // Take profile words and report the last beat of each burst
+  assign src = dma_src_e'(tag);
+  assign o_prof_pop = take && (src == SRC_PROF);
   assign o_done = take && last_beat;
-  assign o_done_src = src_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      act_r <= 1'b0;
-      beat_r <= '0;
-      wvalid_r <= 1'b0;
-    end else begin
-      if (cmd_pop) begin
-        act_r <= 1'b1;
-      end else if (take && last_beat) begin
-        act_r <= 1'b0;
-      end
-
-      if (cmd_pop || (take && last_beat)) begin
-        beat_r <= '0;
-      end else if (take) begin
-        beat_r <= beat_r + 1'b1;
-      end
-
-      if (take) begin
-        wvalid_r <= 1'b1;
-      end else if (i_axi_wready) begin
-        wvalid_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (cmd_pop) begin
-      src_r <= cmd_head.src;
-      len_r <= cmd_head.len;
-    end
-    if (take) begin
-      wdata_r <= word;
-      wlast_r <= last_beat;
-    end
-  end
+  assign o_done_src = src;
 
   // Keep only the beam of a diagnostic header and zero unlisted echoes
   always_comb begin
@@ -161,10 +121,10 @@ module blr_dma_wdata
   end
 
   // Format the header word of this beat
-  assign echo_sel = beat_r[ECHO_SEL_W-1:0];
+  assign echo_sel = beat[ECHO_SEL_W-1:0];
 
   always_comb begin
-    unique case (int'(beat_r[HDR_BEAT_W-1:0]))
+    unique case (int'(beat[HDR_BEAT_W-1:0]))
       HDR_W_MAIN: begin
         hdr_word = hdr_word0_t'{
             pad2: '0,
@@ -194,13 +154,13 @@ module blr_dma_wdata
   end
 
   // Format the descriptor, VALID and ERROR only in the final one
-  assign desc = (src_r == SRC_FINAL) ? i_final_desc : i_clear_desc;
+  assign desc = (src == SRC_FINAL) ? i_final_desc : i_clear_desc;
 
   always_comb begin
     desc_word0 = '0;
     desc_word0.frame_num = desc.frame_num;
-    desc_word0.valid = (src_r == SRC_FINAL);
-    desc_word0.error = (src_r == SRC_FINAL) && i_final_error;
+    desc_word0.valid = (src == SRC_FINAL);
+    desc_word0.error = (src == SRC_FINAL) && i_final_error;
     desc_word0.diag = desc.diag;
     desc_word0.m = desc.m;
     desc_word0.chip_div = desc.chip_div;
@@ -211,18 +171,12 @@ module blr_dma_wdata
   end
 
   always_comb begin
-    unique case (src_r)
+    unique case (src)
       SRC_PROF: word = i_prof_head;
       SRC_HDR:  word = hdr_word;
-      default:  word = beat_r[0] ? AXI_DATA_W'(desc_word1) : AXI_DATA_W'(desc_word0);
+      default:  word = beat[0] ? AXI_DATA_W'(desc_word1) : AXI_DATA_W'(desc_word0);
     endcase
   end
-
-  // Hold the bus quiet from the first cycle of reset, before the registers clear
-  assign o_axi_wdata  = wdata_r;
-  assign o_axi_wstrb  = '1;
-  assign o_axi_wlast  = wlast_r;
-  assign o_axi_wvalid = i_rst_n && wvalid_r;
 
 `ifndef SYNTHESIS
   burst_length_fits :
@@ -235,10 +189,6 @@ module blr_dma_wdata
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_push && i_cmd.src == SRC_HDR |-> i_cmd.len == BEAT_W'(HDR_WORDS - 1))
   else $error("blr_dma_wdata: header burst of the wrong length");
-
-  command_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_count <= CMD_COUNT_W'(CMD_DEPTH))
-  else $error("blr_dma_wdata: command count out of range");
 `endif
 
 endmodule

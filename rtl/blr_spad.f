@@ -22,6 +22,7 @@ blr_spad_detect_peak.sv
 blr_spad_detect_finish.sv
 blr_spad_detect.sv
 blr_spad_dma_pack.sv
+blr_dma_beats.sv
 blr_spad_dma_wdata.sv
 blr_spad_dma.sv
 blr_spad_top.sv

@@ -43,7 +43,8 @@ module blr_spad_dma_wdata
     input logic i_axi_wready
 );
 
-  localparam int CMD_COUNT_W = $clog2(CMD_DEPTH + 1);
+  localparam int SRC_W = $bits(dma_src_e);
+  localparam int CMD_TAG_W = SRC_W + SLOT_W;
   localparam int ECHO_SEL_W = $clog2(MAX_ECHOES);
 
   // Word indices of a header and a descriptor
@@ -58,22 +59,16 @@ module blr_spad_dma_wdata
   localparam int DESC_W_STRAY = 4;
   localparam int DESC_W_WAIT = 5;
 
-  logic cmd_pop;
-  dma_wcmd_t cmd_head;
-  logic cmd_empty;
-  logic [CMD_COUNT_W-1:0] cmd_count;
-  logic act_r;
-  dma_src_e src_r;
-  logic [SLOT_W-1:0] sel_r;
-  logic [BEAT_W-1:0] len_r;
-  logic [BEAT_W-1:0] beat_r;
+  logic [CMD_TAG_W-1:0] tag;
+  dma_src_e src;
+  logic [SLOT_W-1:0] sel;
+  // A record is at most eight words, so only the low beat bits select one
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BEAT_W-1:0] beat;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [WORD_SEL_W-1:0] word_sel;
-  logic free;
-  logic take;
   logic last_beat;
-  logic wvalid_r;
-  logic [AXI_DATA_W-1:0] wdata_r;
-  logic wlast_r;
+  logic take;
   logic [AXI_DATA_W-1:0] word;
 
   dma_desc_t desc_r[NUM_CTX];
@@ -91,68 +86,37 @@ module blr_spad_dma_wdata
   logic [ECHO_SEL_W-1:0] echo_sel;
   logic [AXI_DATA_W-1:0] hdr_word;
 
-  blr_fifo #(
-      .WIDTH($bits(dma_wcmd_t)),
-      .DEPTH(CMD_DEPTH)
-  ) u_cmd_fifo (
+  blr_dma_beats #(
+      .CMD_DEPTH(CMD_DEPTH),
+      .TAG_W(CMD_TAG_W),
+      .BEAT_W(BEAT_W),
+      .DATA_W(AXI_DATA_W)
+  ) u_beats (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_push(i_cmd_push),
-      .i_push_data(i_cmd),
-      .i_pop(cmd_pop),
-      .o_pop_data(cmd_head),
-      .o_empty(cmd_empty),
-      .o_full(o_cmd_full),
-      .o_count(cmd_count)
+      .i_cmd_push(i_cmd_push),
+      .i_cmd_tag({i_cmd.src, i_cmd.sel}),
+      .i_cmd_len(i_cmd.len),
+      .o_cmd_full(o_cmd_full),
+      .o_tag(tag),
+      .o_beat(beat),
+      .o_last(last_beat),
+      .o_take(take),
+      .i_word(word),
+      .o_axi_wdata(o_axi_wdata),
+      .o_axi_wstrb(o_axi_wstrb),
+      .o_axi_wlast(o_axi_wlast),
+      .o_axi_wvalid(o_axi_wvalid),
+      .i_axi_wready(i_axi_wready)
   );
 
-  // Step through the current burst, loading the next command on its last beat
-  assign free = !wvalid_r || i_axi_wready;
-  assign take = free && act_r;
-  assign last_beat = beat_r == len_r;
-  assign cmd_pop = !cmd_empty && (!act_r || (take && last_beat));
-  assign o_raw_pop = take && (src_r == SRC_RAW);
-  assign o_rate_pop = take && (src_r == SRC_RATE);
-  assign o_hdr_done = take && last_beat && (src_r == SRC_HDR);
-  assign o_hdr_done_slot = sel_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      act_r <= 1'b0;
-      beat_r <= '0;
-      wvalid_r <= 1'b0;
-    end else begin
-      if (cmd_pop) begin
-        act_r <= 1'b1;
-      end else if (take && last_beat) begin
-        act_r <= 1'b0;
-      end
-
-      if (cmd_pop || (take && last_beat)) begin
-        beat_r <= '0;
-      end else if (take) begin
-        beat_r <= beat_r + 1'b1;
-      end
-
-      if (take) begin
-        wvalid_r <= 1'b1;
-      end else if (i_axi_wready) begin
-        wvalid_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (cmd_pop) begin
-      src_r <= cmd_head.src;
-      sel_r <= cmd_head.sel;
-      len_r <= cmd_head.len;
-    end
-    if (take) begin
-      wdata_r <= word;
-      wlast_r <= last_beat;
-    end
-  end
+  // Take stream beats and report the last beat of each header
+  assign src = dma_src_e'(tag[CMD_TAG_W-1-:SRC_W]);
+  assign sel = tag[SLOT_W-1:0];
+  assign o_raw_pop = take && (src == SRC_RAW);
+  assign o_rate_pop = take && (src == SRC_RATE);
+  assign o_hdr_done = take && last_beat && (src == SRC_HDR);
+  assign o_hdr_done_slot = sel;
 
   // Store the descriptor of a claimed frame
   always_ff @(posedge i_clk) begin
@@ -178,15 +142,15 @@ module blr_spad_dma_wdata
   end
 
   // Format the descriptor word of this beat, VALID and ERROR only in the final one
-  assign word_sel = WORD_SEL_W'(beat_r);
-  assign desc = desc_r[sel_r];
-  assign desc_final = src_r == SRC_FINAL;
+  assign word_sel = WORD_SEL_W'(beat);
+  assign desc = desc_r[sel];
+  assign desc_final = src == SRC_FINAL;
 
   always_comb begin
     desc_word0 = '0;
     desc_word0.frame_num = desc.frame_num;
     desc_word0.valid = desc_final;
-    desc_word0.error = desc_final && i_error[sel_r];
+    desc_word0.error = desc_final && i_error[sel];
     desc_word0.raw = desc.raw;
     desc_word0.bin_shift = desc.bin_shift;
     desc_word0.width = desc.width;
@@ -220,7 +184,7 @@ module blr_spad_dma_wdata
   end
 
   // Format the header word of this beat
-  assign hdr = hdr_r[sel_r];
+  assign hdr = hdr_r[sel];
   assign echo_sel = word_sel[ECHO_SEL_W-1:0];
 
   always_comb begin
@@ -266,7 +230,7 @@ module blr_spad_dma_wdata
   end
 
   always_comb begin
-    unique case (src_r)
+    unique case (src)
       SRC_RAW:  word = i_raw_head;
       SRC_RATE: word = i_rate_head;
       SRC_HDR:  word = hdr_word;
@@ -274,25 +238,9 @@ module blr_spad_dma_wdata
     endcase
   end
 
-  // Hold the bus quiet from the first cycle of reset, before the registers clear
-  assign o_axi_wdata  = wdata_r;
-  assign o_axi_wstrb  = '1;
-  assign o_axi_wlast  = wlast_r;
-  assign o_axi_wvalid = i_rst_n && wvalid_r;
-
   // Assertions
 
 `ifndef SYNTHESIS
-  w_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_wvalid && !i_axi_wready
-      |=> o_axi_wvalid && $stable(
-      o_axi_wdata
-  ) && $stable(
-      o_axi_wlast
-  ))
-  else $error("blr_spad_dma_wdata: W dropped or changed before WREADY");
-
   record_lengths :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_push && (i_cmd.src == SRC_CLEAR || i_cmd.src == SRC_FINAL || i_cmd.src == SRC_HDR)
@@ -303,14 +251,6 @@ module blr_spad_dma_wdata
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_push |-> i_cmd.src inside {SRC_CLEAR, SRC_FINAL, SRC_HDR, SRC_RAW, SRC_RATE})
   else $error("blr_spad_dma_wdata: command of no source");
-
-  command_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_count <= CMD_COUNT_W'(CMD_DEPTH))
-  else $error("blr_spad_dma_wdata: command count out of range");
-
-  command_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_push |-> !o_cmd_full)
-  else $error("blr_spad_dma_wdata: command FIFO overrun");
 `endif
 
 endmodule

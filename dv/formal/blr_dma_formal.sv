@@ -214,7 +214,7 @@ module blr_dma_formal
       if (w_fire && wlast) begin
         w_index_r <= w_index_r + 1'b1;
       end
-      if (u_dma.u_wdata.take && u_dma.u_wdata.last_beat) begin
+      if (u_dma.u_wdata.u_beats.take && u_dma.u_wdata.u_beats.last_beat) begin
         taken_r <= taken_r + 1'b1;
       end
       if (u_dma.aw_load && i_pick && !tracking_r) begin
@@ -296,9 +296,10 @@ module blr_dma_formal
   logic track_placed;
 
   assign ahead = track_index_r - taken_r;
-  assign queue_offset = ahead - INDEX_W'(u_dma.u_wdata.act_r);
-  assign queue_entry = CMD_PTR_W'(u_dma.u_wdata.u_cmd_fifo.rd_ptr_r + CMD_PTR_W'(queue_offset));
-  assign last_in_output = u_dma.u_wdata.wvalid_r && u_dma.u_wdata.wlast_r;
+  assign queue_offset = ahead - INDEX_W'(u_dma.u_wdata.u_beats.act_r);
+  assign queue_entry = CMD_PTR_W'(u_dma.u_wdata.u_beats.u_cmd_fifo.rd_ptr_r
+      + CMD_PTR_W'(queue_offset));
+  assign last_in_output = u_dma.u_wdata.u_beats.wvalid_r && u_dma.u_wdata.u_beats.wlast_r;
 
   always_comb begin
     track_placed = 1'b1;
@@ -306,18 +307,20 @@ module blr_dma_formal
       if (ahead == '1) begin
         track_placed = last_in_output && (w_index_r == track_index_r)
             && (beat_r == {1'b0, track_len_r});
-      end else if ((ahead == '0) && u_dma.u_wdata.act_r) begin
+      end else if ((ahead == '0) && u_dma.u_wdata.u_beats.act_r) begin
         if (w_index_r == track_index_r) begin
-          track_placed = (u_dma.u_wdata.len_r == track_len_r)
-              && ({1'b0, u_dma.u_wdata.beat_r} == beat_r + (BEAT_W + 1)'(u_dma.u_wdata.wvalid_r))
+          track_placed = (u_dma.u_wdata.u_beats.len_r == track_len_r)
+              && ({1'b0, u_dma.u_wdata.u_beats.beat_r}
+              == beat_r + (BEAT_W + 1)'(u_dma.u_wdata.u_beats.wvalid_r))
               && !last_in_output;
         end else begin
-          track_placed = (u_dma.u_wdata.len_r == track_len_r) && (u_dma.u_wdata.beat_r == '0)
+          track_placed = (u_dma.u_wdata.u_beats.len_r == track_len_r)
+              && (u_dma.u_wdata.u_beats.beat_r == '0)
               && (beat_r == '0) && last_in_output && (w_index_r + 1'b1 == track_index_r);
         end
       end else begin
-        track_placed = (queue_offset < INDEX_W'(u_dma.u_wdata.u_cmd_fifo.count_r))
-            && (u_dma.u_wdata.u_cmd_fifo.mem_r[queue_entry][BEAT_W-1:0] == track_len_r)
+        track_placed = (queue_offset < INDEX_W'(u_dma.u_wdata.u_beats.u_cmd_fifo.count_r))
+            && (u_dma.u_wdata.u_beats.u_cmd_fifo.mem_r[queue_entry][BEAT_W-1:0] == track_len_r)
             && (beat_r == '0);
       end
     end
@@ -379,10 +382,11 @@ module blr_dma_formal
         end
       end
     end
-    header_issued = u_dma.u_wdata.act_r && (u_dma.u_wdata.src_r == SRC_HDR);
+    header_issued = u_dma.u_wdata.u_beats.act_r && (u_dma.u_wdata.src == SRC_HDR);
     for (int entry = 0; entry < CMD_DEPTH; entry++) begin
-      if ((3'(entry - int'(u_dma.u_wdata.u_cmd_fifo.rd_ptr_r)) < u_dma.u_wdata.u_cmd_fifo.count_r)
-          && (u_dma.u_wdata.u_cmd_fifo.mem_r[entry][5:4] == SRC_HDR)) begin
+      if ((3'(entry - int'(u_dma.u_wdata.u_beats.u_cmd_fifo.rd_ptr_r))
+          < u_dma.u_wdata.u_beats.u_cmd_fifo.count_r)
+          && (u_dma.u_wdata.u_beats.u_cmd_fifo.mem_r[entry][5:4] == SRC_HDR)) begin
         header_issued = 1'b1;
       end
     end
@@ -391,7 +395,7 @@ module blr_dma_formal
   // Headers accepted and not yet written
   always_comb begin
     headers_held = {4'b0000, u_dma.hdr_pend_r};
-    if (u_dma.u_wdata.act_r && (u_dma.u_wdata.src_r == SRC_HDR)) begin
+    if (u_dma.u_wdata.u_beats.act_r && (u_dma.u_wdata.src == SRC_HDR)) begin
       headers_held = headers_held + 5'd1;
     end
     for (int entry = 0; entry < BURST_DEPTH; entry++) begin
@@ -401,8 +405,9 @@ module blr_dma_formal
       end
     end
     for (int entry = 0; entry < CMD_DEPTH; entry++) begin
-      if ((3'(entry - int'(u_dma.u_wdata.u_cmd_fifo.rd_ptr_r)) < u_dma.u_wdata.u_cmd_fifo.count_r)
-          && (u_dma.u_wdata.u_cmd_fifo.mem_r[entry][5:4] == SRC_HDR)) begin
+      if ((3'(entry - int'(u_dma.u_wdata.u_beats.u_cmd_fifo.rd_ptr_r))
+          < u_dma.u_wdata.u_beats.u_cmd_fifo.count_r)
+          && (u_dma.u_wdata.u_beats.u_cmd_fifo.mem_r[entry][5:4] == SRC_HDR)) begin
         headers_held = headers_held + 5'd1;
       end
     end
@@ -413,10 +418,12 @@ module blr_dma_formal
   f_beat_counts :
   assert property (@(posedge i_clk) !i_rst_n
       || ((taken_r == w_index_r + INDEX_W'(last_in_output))
-      && (aw_index_r == taken_r + INDEX_W'(u_dma.u_wdata.act_r)
-      + INDEX_W'(u_dma.u_wdata.u_cmd_fifo.count_r))
-      && (!u_dma.u_wdata.act_r || (u_dma.u_wdata.beat_r <= u_dma.u_wdata.len_r))
-      && (!u_dma.u_wdata.wvalid_r || u_dma.u_wdata.wlast_r || u_dma.u_wdata.act_r)));
+      && (aw_index_r == taken_r + INDEX_W'(u_dma.u_wdata.u_beats.act_r)
+      + INDEX_W'(u_dma.u_wdata.u_beats.u_cmd_fifo.count_r))
+      && (!u_dma.u_wdata.u_beats.act_r
+      || (u_dma.u_wdata.u_beats.beat_r <= u_dma.u_wdata.u_beats.len_r))
+      && (!u_dma.u_wdata.u_beats.wvalid_r || u_dma.u_wdata.u_beats.wlast_r
+      || u_dma.u_wdata.u_beats.act_r)));
 
   f_track_placed :
   assert property (@(posedge i_clk) !i_rst_n || track_placed);
@@ -606,7 +613,7 @@ bind blr_dma_formal.u_dma.u_burst_fifo blr_fifo_props #(
 `endif
 
 `ifdef PROVE_QUEUES
-bind blr_dma_formal.u_dma.u_wdata.u_cmd_fifo blr_fifo_props #(
+bind blr_dma_formal.u_dma.u_wdata.u_beats.u_cmd_fifo blr_fifo_props #(
     .DEPTH  (DEPTH),
     .COUNT_W(COUNT_W),
     .PTR_W  (PTR_W)

@@ -125,7 +125,7 @@ module blr_dma_wdata_formal
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       taken_r <= '0;
-    end else if (u_wdata.take && u_wdata.last_beat) begin
+    end else if (u_wdata.u_beats.take && u_wdata.u_beats.last_beat) begin
       taken_r <= taken_r + 1'b1;
     end
   end
@@ -138,9 +138,9 @@ module blr_dma_wdata_formal
   logic track_placed;
 
   assign ahead = track_index_r - taken_r;
-  assign queue_offset = ahead - INDEX_W'(u_wdata.act_r);
-  assign queue_entry = CMD_PTR_W'(u_wdata.u_cmd_fifo.rd_ptr_r + CMD_PTR_W'(queue_offset));
-  assign last_in_output = u_wdata.wvalid_r && u_wdata.wlast_r;
+  assign queue_offset = ahead - INDEX_W'(u_wdata.u_beats.act_r);
+  assign queue_entry = CMD_PTR_W'(u_wdata.u_beats.u_cmd_fifo.rd_ptr_r + CMD_PTR_W'(queue_offset));
+  assign last_in_output = u_wdata.u_beats.wvalid_r && u_wdata.u_beats.wlast_r;
 
   always_comb begin
     track_placed = 1'b1;
@@ -148,18 +148,19 @@ module blr_dma_wdata_formal
       if (ahead == '1) begin
         track_placed = last_in_output && (w_index_r == track_index_r)
             && (beat_r == {1'b0, track_len_r});
-      end else if ((ahead == '0) && u_wdata.act_r) begin
+      end else if ((ahead == '0) && u_wdata.u_beats.act_r) begin
         if (w_index_r == track_index_r) begin
-          track_placed = (u_wdata.len_r == track_len_r)
-              && ({1'b0, u_wdata.beat_r} == beat_r + (BEAT_W + 1)'(u_wdata.wvalid_r))
+          track_placed = (u_wdata.u_beats.len_r == track_len_r)
+              && ({1'b0, u_wdata.u_beats.beat_r}
+              == beat_r + (BEAT_W + 1)'(u_wdata.u_beats.wvalid_r))
               && !last_in_output;
         end else begin
-          track_placed = (u_wdata.len_r == track_len_r) && (u_wdata.beat_r == '0)
+          track_placed = (u_wdata.u_beats.len_r == track_len_r) && (u_wdata.u_beats.beat_r == '0)
               && (beat_r == '0) && last_in_output && (w_index_r + 1'b1 == track_index_r);
         end
       end else begin
-        track_placed = (queue_offset < INDEX_W'(u_wdata.u_cmd_fifo.count_r))
-            && (u_wdata.u_cmd_fifo.mem_r[queue_entry][BEAT_W-1:0] == track_len_r)
+        track_placed = (queue_offset < INDEX_W'(u_wdata.u_beats.u_cmd_fifo.count_r))
+            && (u_wdata.u_beats.u_cmd_fifo.mem_r[queue_entry][BEAT_W-1:0] == track_len_r)
             && (beat_r == '0);
       end
     end
@@ -169,9 +170,10 @@ module blr_dma_wdata_formal
   f_counts :
   assert property (@(posedge i_clk) !i_rst_n
       || ((taken_r == w_index_r + INDEX_W'(last_in_output))
-      && (cmd_index_r == taken_r + INDEX_W'(u_wdata.act_r) + INDEX_W'(u_wdata.u_cmd_fifo.count_r))
-      && (!u_wdata.act_r || (u_wdata.beat_r <= u_wdata.len_r))
-      && (!u_wdata.wvalid_r || u_wdata.wlast_r || u_wdata.act_r)));
+      && (cmd_index_r == taken_r + INDEX_W'(u_wdata.u_beats.act_r)
+      + INDEX_W'(u_wdata.u_beats.u_cmd_fifo.count_r))
+      && (!u_wdata.u_beats.act_r || (u_wdata.u_beats.beat_r <= u_wdata.u_beats.len_r))
+      && (!u_wdata.u_beats.wvalid_r || u_wdata.u_beats.wlast_r || u_wdata.u_beats.act_r)));
 
   f_track_placed :
   assert property (@(posedge i_clk) !i_rst_n || track_placed);
@@ -186,7 +188,7 @@ module blr_dma_wdata_formal
 
 endmodule
 
-bind blr_dma_wdata_formal.u_wdata.u_cmd_fifo blr_fifo_props #(
+bind blr_dma_wdata_formal.u_wdata.u_beats.u_cmd_fifo blr_fifo_props #(
     .DEPTH  (DEPTH),
     .COUNT_W(COUNT_W),
     .PTR_W  (PTR_W)
