@@ -50,6 +50,8 @@ Units
      - local maxima, four largest, parabolic offsets (inside ``blr_post``)
    * - ``blr_dma``
      - ring claim and drop, record packing, AXI4 bursts, descriptor last
+   * - ``blr_dma_beats``
+     - write-data command queue, beat sequencing of each burst, registered W channel, shared with the SPAD DMA (inside ``blr_dma``)
    * - ``blr_csr``
      - AXI4-Lite registers, staging, commit, check engine, counters, interrupt
    * - ``blr_axil_port``

@@ -38,6 +38,8 @@ the units and the ring layout.
      - background rate, moving sums, significance, peaks, the list of four, parabolic offsets, channel headers
    * - ``blr_spad_dma``
      - ring, record packing, AXI4 bursts, frame-atomic completion, drops
+   * - ``blr_dma_beats``
+     - write-data command queue, beat sequencing of each burst and registered W channel shared with Bichir-LRP (inside ``blr_spad_dma``)
 
 Unit interfaces
 ---------------
