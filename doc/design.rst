@@ -349,10 +349,15 @@ the beam boundary, because one beam select serves the read and write ports.
 
 Post-processing holds two frame slots. Its dividers are radix-4 restoring
 dividers with a three-part fix-up for the floor of negative quotients. The
-``v_t x d^2`` product is formed in seven stages from 16 x 8 partial products,
-with a separate copy of ``d^2`` for every chunk to keep the fan-out low. The
-output pass runs on credits toward a 16-entry queue, so it sustains one lag
-per cycle. A beam's header leaves only after its last profile word.
+``v_t x d^2`` product is formed in eight stages. After the square of the lag,
+one stage multiplies 16-bit chunks of ``v_t`` by 8-bit digits of ``d^2`` in
+two 8 x 8 halves, and the next joins the halves into 16 x 8 partial products,
+because a whole 16 x 8 product misses 450 MHz at the slow corner. Every chunk
+has its own copy of ``d^2`` to keep the fan-out low. The last two stages form
+each upper part of the sum both with and without an incoming carry and select
+between them by the carry from below. The output pass runs on credits toward a
+16-entry queue, so it sustains one lag per cycle. A beam's header leaves only
+after its last profile word.
 
 The echo detector keeps the four largest local maxima in a sorted list and
 applies the threshold to the list after the pass, which gives the same result

@@ -22,7 +22,7 @@ package blr_post_pkg;
   localparam int SHIFT2_MAX = 34;
 
   // Pipeline latencies
-  localparam int MUL_LAT = 7;
+  localparam int MUL_LAT = 8;
   localparam int ROUND_LAT = 2;
 
   // Per-beam results handed from the full pass to the output pass
