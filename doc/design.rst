@@ -321,19 +321,24 @@ after the emitter side from a one-deep handoff. This works because every frame
 and guard is at least 127 cycles long, and an assertion checks it. Guards are
 not replayed.
 
-Each ingest delay line is a 64 x 13 RAM behind ``blr_ram_1r1w`` (832 bits,
+Each ingest delay line is a 64 x 14 RAM behind ``blr_ram_1r1w`` (896 bits,
 which the wrapper builds from flops), holding the 12-bit sample with its valid
-bit. The valid bit is kept in the line rather than in a separate shift path so
-that a sample and its valid bit cannot drift apart, and so that a DELAY change
-moves both with one address. The line is written in every cycle. Its read
-address is the write address plus ``DELAY[b] + 1``, from the reference-side
-configuration of the step. At ``DELAY[b] = 63`` the word would be read in the
-cycle it is written, which a RAM cannot return, so the read is skipped and the
-word is taken from a registered copy of the write data. No word is read and
-written in one cycle, and an assertion checks it. The line is not reset. At
-least ``DMAX`` cycles pass between reset and the first step of a frame
-(check, then guard), so every word has been written by then, and an
-assertion checks that as well.
+bit and its clip flag. The valid bit is kept in the line rather than in a
+separate shift path so that a sample and its valid bit cannot drift apart, and
+so that a DELAY change moves both with one address. The clip flag is formed
+from the sample and its valid bit before the line, because the compare behind
+the line, in series with the bypass select and the 28-bit clip count, misses
+450 MHz at the slow corner. The line is written in every cycle. Every line has
+its own write address register and its own register one ahead of it, and its
+read address is the latter plus ``DELAY[b]``, from the reference-side
+configuration of the step. The copies keep any one register from driving the
+addresses of all eight lines, and assertions check that they agree. At
+``DELAY[b] = 63`` the word would be read in the cycle it is written, which a
+RAM cannot return, so the read is skipped and the word is taken from a
+registered copy of the write data. No word is read and written in one cycle,
+and an assertion checks it. The line is not reset. At least ``DMAX`` cycles
+pass between reset and the first step of a frame (check, then guard), so every
+word has been written by then, and an assertion checks that as well.
 
 With ``BLR_ASAP7_MACROS`` defined, the RAM wrapper builds a 512 x 40 lane from
 eight 64 x 64 register-file macros. Only the addressed macro row is read, and
@@ -591,4 +596,4 @@ Budgets
    * - Bank RAM
      - 2 x 8 x 8 lanes of 512 x 40 bits, 2.62 Mbit
    * - Delay lines
-     - 8 x 64 x 13 bits, sample and valid
+     - 8 x 64 x 14 bits, sample, valid bit and clip flag

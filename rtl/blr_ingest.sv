@@ -16,13 +16,14 @@ module blr_ingest
     output logic           [NUM_BEAMS-1:0]             o_clip_event
 );
 
-  localparam int LINE_W = ADC_W + 1;
+  localparam int LINE_W = ADC_W + 2;
   localparam int LINE_ADDR_W = $clog2(DMAX);
   localparam logic [DELAY_W-1:0] DELAY_BYPASS = DELAY_W'(DMAX - 1);
   localparam int INDEX_W = $clog2(DIAG_SAMPLES) + 1;
 
-  // A word of the line, the valid bit above the sample
+  // A word of the line, the clip and valid bits above the sample
   typedef struct packed {
+    logic clip;
     logic valid;
     logic [ADC_W-1:0] data;
   } line_word_t;
@@ -31,7 +32,8 @@ module blr_ingest
   logic adc_valid_r;
   logic [NUM_BEAMS-1:0][ADC_W-1:0] adc_r;
   line_word_t [NUM_BEAMS-1:0] line_in_r;
-  logic [LINE_ADDR_W-1:0] write_addr_r;
+  (* keep *) logic [LINE_ADDR_W-1:0] write_addr_r[NUM_BEAMS];
+  (* keep *) logic [LINE_ADDR_W-1:0] read_base_r[NUM_BEAMS];
   logic [NUM_BEAMS-1:0][LINE_ADDR_W-1:0] read_addr;
   logic [NUM_BEAMS-1:0] read_en;
   line_word_t [NUM_BEAMS-1:0] line_out;
@@ -66,17 +68,34 @@ module blr_ingest
   // frame that it makes incomplete.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      adc_valid_r  <= 1'b0;
-      write_addr_r <= '0;
+      adc_valid_r <= 1'b0;
     end else begin
-      adc_valid_r  <= i_adc_valid;
-      write_addr_r <= write_addr_r + LINE_ADDR_W'(1);
+      adc_valid_r <= i_adc_valid;
     end
   end
 
+  // Step the line addresses of every beam. Each line has its own write address and its own copy
+  // one ahead of it, from which the read address is formed. A single counter would drive the
+  // read address adders and write decoders of all eight lines and miss the clock on its fan-out,
+  // and the keep attribute stops synthesis from joining the equal copies again.
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      if (!i_rst_n) begin
+        write_addr_r[b] <= '0;
+        read_base_r[b]  <= LINE_ADDR_W'(1);
+      end else begin
+        write_addr_r[b] <= write_addr_r[b] + LINE_ADDR_W'(1);
+        read_base_r[b]  <= read_base_r[b] + LINE_ADDR_W'(1);
+      end
+    end
+  end
+
+  // Detect clipped samples before the line. The compare after the line, in series with the
+  // bypass select and the count, misses the clock at the slow corner.
   always_ff @(posedge i_clk) begin
     adc_r <= i_adc_valid ? i_adc_data : '0;
     for (int b = 0; b < NUM_BEAMS; b++) begin
+      line_in_r[b].clip  <= adc_valid_r && ((adc_r[b] == '0) || (adc_r[b] == ADC_W'(ADC_MAX)));
       line_in_r[b].valid <= adc_valid_r;
       line_in_r[b].data  <= adc_r[b];
     end
@@ -87,7 +106,7 @@ module blr_ingest
   // written in the same cycle, which the RAM cannot return, so that word comes from a copy of the
   // write data instead.
   for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_line
-    assign read_addr[b] = write_addr_r + LINE_ADDR_W'(1) + LINE_ADDR_W'(i_ref_cfg.cfg.delay[b]);
+    assign read_addr[b] = read_base_r[b] + LINE_ADDR_W'(i_ref_cfg.cfg.delay[b]);
     assign read_en[b]   = i_ref_cfg.cfg.delay[b] != DELAY_BYPASS;
 
     blr_ram_1r1w #(
@@ -99,7 +118,7 @@ module blr_ingest
         .i_rd_addr(read_addr[b]),
         .o_rd_data(line_out[b]),
         .i_wr_en  (1'b1),
-        .i_wr_addr(write_addr_r),
+        .i_wr_addr(write_addr_r[b]),
         .i_wr_data(line_in_r[b])
     );
 
@@ -149,10 +168,9 @@ module blr_ingest
     // Note a cycle without valid in the window of any beam
     frame_gap = (!step_r.frame_first && gap_r) || !(&sample_valid);
 
-    // Detect clipped samples and add each sample into its chip
+    // Count clipped samples and add each sample into its chip
     for (int b = 0; b < NUM_BEAMS; b++) begin
-      clip[b] = accum && sample_valid[b] &&
-          ((sample[b].data == '0) || (sample[b].data == ADC_W'(ADC_MAX)));
+      clip[b] = accum && sample[b].clip;
       sum_wide[b] = (step_r.frame_first || !chip_open_r) ? (CHIP_W + 1)'(sample[b].data) :
           (CHIP_W + 1)'(sum_r[b]) + (CHIP_W + 1)'(sample[b].data);
     end
@@ -276,7 +294,19 @@ module blr_ingest
   for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_line_assert
     a_line_read_apart :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      read_en[b] |-> read_addr[b] != write_addr_r);
+      read_en[b] |-> read_addr[b] != write_addr_r[b]);
+
+    a_write_addr_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) write_addr_r[b] == write_addr_r[0]);
+
+    a_read_base_ahead :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_base_r[b] == write_addr_r[b] + LINE_ADDR_W'(1));
+
+    a_clip_flag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accum |-> sample[b].clip == (sample[b].valid &&
+                                   (sample[b].data == '0 || sample[b].data == ADC_W'(ADC_MAX))));
   end
 
   a_line_written_since_reset :

@@ -100,8 +100,8 @@ module blr_cover_ingest
     input logic i_rst_n,
     input blr_frame_cfg_t i_ref_cfg,
     input logic accum,
-    // Delayed line words, the valid bit above the sample
-    input logic [NUM_BEAMS-1:0][ADC_W:0] sample
+    // Delayed line words, the clip and valid bits above the sample
+    input logic [NUM_BEAMS-1:0][ADC_W+1:0] sample
 );
 
   localparam int RUN_W = 16;
@@ -118,7 +118,7 @@ module blr_cover_ingest
       if (!i_rst_n) begin
         run_r[b] <= '0;
       end else if (accum) begin
-        if (sample[b] != {1'b1, ADC_W'(ADC_MAX)}) begin
+        if (sample[b][ADC_W:0] != {1'b1, ADC_W'(ADC_MAX)}) begin
           run_r[b] <= '0;
         end else if (run_r[b] != '1) begin
           run_r[b] <= run_r[b] + RUN_W'(1);
