@@ -300,6 +300,20 @@ module blr_spad_banks
           chain_en_r[set][bank] |-> sel_r[set][bank])
       else $error("set %0d bank %0d: chain request while the accumulator owns it", set, bank);
 
+      // The RAM sees the accumulator only on a set that the chain did not own, and the chain only on
+      // the set that it owned
+      a_ram_acc :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (ram_en[set][bank] && !sel_r[set][bank])
+          |-> $past(g_set[set].g_bank[bank].acc_hit && !i_set_owner[set]))
+      else $error("set %0d bank %0d: accumulator reached a set that the chain owned", set, bank);
+
+      a_ram_chain :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (ram_en[set][bank] && sel_r[set][bank])
+          |-> $past(i_set_owner[set] && (i_chain_set == SET_W'(set))))
+      else $error("set %0d bank %0d: chain reached a set that it did not own", set, bank);
+
       // The select follows the owner once it has settled
       a_sel_chain :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -345,6 +345,92 @@ module blr_spad_hist
     else $error("set %0d offered before its frame ended", set);
   end
 
+  // Sets as the neighbours see them: claimed, ended, held by the chain and offered
+  logic [NUM_SETS-1:0] check_open_r;
+  logic [NUM_SETS-1:0] check_ended_r;
+  logic [NUM_SETS-1:0] check_held_r;
+  logic [NUM_SETS-1:0] check_offered_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_open_r    <= '0;
+      check_ended_r   <= '0;
+      check_held_r    <= '0;
+      check_offered_r <= '0;
+    end else begin
+      for (int set = 0; set < NUM_SETS; set++) begin
+        if (i_set_claim && (i_set_claim_idx == SET_W'(set))) begin
+          check_open_r[set]    <= 1'b1;
+          check_offered_r[set] <= 1'b0;
+        end
+        if (i_done_valid && (i_done_frame.set == SET_W'(set))) begin
+          check_open_r[set]  <= 1'b0;
+          check_ended_r[set] <= 1'b1;
+        end
+        if (o_handoff_valid && (o_handoff_frame.set == SET_W'(set))) begin
+          check_offered_r[set] <= 1'b1;
+        end
+        if (handoff_fire && (o_handoff_frame.set == SET_W'(set))) begin
+          check_ended_r[set] <= 1'b0;
+          check_held_r[set]  <= 1'b1;
+        end
+        if (i_release && (i_release_idx == SET_W'(set))) begin
+          check_held_r[set] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_one_chain_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&o_set_owner))
+  else $error("the chain owns both sets");
+
+  a_clear_unused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_acc_all |-> ((o_set_free == '0) && (check_open_r == '0) && (check_ended_r == '0)
+      && (check_held_r == '0)))
+  else $error("clearing while a set is claimed");
+
+  a_handoff_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_handoff_valid |-> (o_handoff_frame.set == present_set_r))
+  else $error("offered frame names set %0d, set %0d is offered", o_handoff_frame.set,
+               present_set_r);
+
+  for (genvar set = 0; set < NUM_SETS; set++) begin : g_owner_assert
+    logic free_seen;
+    logic write_here;
+
+    assign free_seen = !check_open_r[set] && !check_ended_r[set] && !check_held_r[set];
+    assign write_here = (|o_acc_we) && !o_acc_all && (o_acc_set == SET_W'(set));
+
+    // Exactly one of free, accumulating, waiting and chain, as the neighbours see it
+    a_state_seen :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ((set_state_r[set] == SET_FREE) == free_seen)
+        && ((set_state_r[set] == SET_ACCUM) == check_open_r[set])
+        && ((set_state_r[set] == SET_WAIT) == check_ended_r[set])
+        && ((set_state_r[set] == SET_CHAIN) == check_held_r[set]))
+    else $error("set %0d in state %0d against its claim, done, handoff and release", set,
+                 set_state_r[set]);
+
+    a_ports_seen :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (o_set_owner[set] == check_held_r[set]) && (o_set_free[set] == (free_seen && !clearing_r)))
+    else $error("set %0d: free or owner output disagrees with its claim and release", set);
+
+    // A released set is free in the next cycle
+    a_release_frees :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_release && (i_release_idx == SET_W'(set))) |=> o_set_free[set])
+    else $error("set %0d not free after its release", set);
+
+    // An offered set is not written again until it is claimed anew
+    a_offered_unwritten :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) write_here |-> !check_offered_r[set])
+    else $error("set %0d written after it was offered", set);
+  end
+
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_assert
     // Counts stay within 16 bits
     a_no_overflow :
