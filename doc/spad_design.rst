@@ -77,6 +77,13 @@ when no frame runs and no window is open.
 ``o_wait_cycle`` is high in every cycle in which a first strobe is held for a
 set, and ``o_ev_wait`` in the first such cycle of a wait.
 
+A held frame starts as soon as a set is free. The scheduler decides each
+boundary one cycle ahead, so the boundary comes in the cycle after
+``i_set_free`` shows a free set while GO is set. The histogram unit frees a set
+in the cycle after ``i_release``. A waiting frame's boundary therefore comes
+exactly two cycles after the release pulse and its first strobe three cycles
+after it, as long as GO stays set.
+
 Ingest and histogram unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -308,6 +308,11 @@ module blr_spad_sched
   logic check_window_r;
   logic check_started_r;
   logic [SHOTS_W:0] check_shots_r;
+  logic check_last_r;
+  logic check_due;
+  logic check_held_r;
+  logic check_held_q_r;
+  logic check_held_qq_r;
 
   // Follow the strobes, the open window and the shots of the frame
   always_ff @(posedge i_clk) begin
@@ -317,8 +322,10 @@ module blr_spad_sched
       check_window_r  <= 1'b0;
       check_started_r <= 1'b0;
       check_shots_r   <= '0;
+      check_last_r    <= 1'b0;
     end else begin
       if (o_shot) begin
+        check_last_r    <= o_shot_info.last;
         check_since_r   <= (PERIOD_W + 1)'(1);
         check_period_r  <= cfg_r.shot_period;
         check_window_r  <= 1'b1;
@@ -334,6 +341,65 @@ module blr_spad_sched
       end
     end
   end
+
+  // Find the boundary that is due before a frame's last window closes, and each one held for a set
+  assign check_due = check_window_r && check_last_r
+      && (check_since_r == (PERIOD_W + 1)'(check_period_r) - (PERIOD_W + 1)'(2));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_held_r    <= 1'b0;
+      check_held_q_r  <= 1'b0;
+      check_held_qq_r <= 1'b0;
+    end else begin
+      check_held_r    <= (check_due || check_held_r) && i_run && !(|i_set_free);
+      check_held_q_r  <= check_held_r;
+      check_held_qq_r <= check_held_q_r;
+    end
+  end
+
+  // Windows tile time: no overlap, no gap inside a frame, and a frame only after the last window
+  a_window_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    check_window_r |-> (check_since_r <= (PERIOD_W + 1)'(check_period_r)));
+
+  a_windows_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_shot |-> !check_window_r || o_win_end)
+  else $error("blr_spad_sched: strobe inside an open window");
+
+  a_windows_joined :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_win_end && !check_last_r |-> o_shot && !o_shot_info.first)
+  else $error("blr_spad_sched: gap between two windows of a frame");
+
+  a_shot_at_window_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_shot && !o_shot_info.first |-> o_win_end);
+
+  a_frame_after_last_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_shot && o_shot_info.first |-> !check_window_r || check_last_r)
+  else $error("blr_spad_sched: frame started inside the previous frame");
+
+  a_frame_shot_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_shot && !o_shot_info.last |=> check_shots_r < (SHOTS_W + 1)'(cfg_r.total_shots));
+
+  // A boundary comes in the cycle after a set is free once it is due or held, and never otherwise
+  a_boundary_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (check_due || check_held_r || o_idle) && i_run && (|i_set_free) |=> o_frame_start)
+  else $error("blr_spad_sched: boundary late with a free set");
+
+  a_boundary_only_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_frame_start |-> $past((check_due || check_held_r || o_idle) && i_run && (|i_set_free)))
+  else $error("blr_spad_sched: boundary that was not due");
+
+  a_wait_cycles :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_wait_cycle == check_held_q_r) && (o_ev_wait == (check_held_q_r && !check_held_qq_r)))
+  else $error("blr_spad_sched: held cycles misreported");
 
   a_claim_free_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
