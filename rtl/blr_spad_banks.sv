@@ -305,13 +305,17 @@ module blr_spad_banks
       a_ram_acc :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           (ram_en[set][bank] && !sel_r[set][bank])
-          |-> $past(g_set[set].g_bank[bank].acc_hit && !i_set_owner[set]))
+          |-> $past(
+          g_set[set].g_bank[bank].acc_hit && !i_set_owner[set]
+      ))
       else $error("set %0d bank %0d: accumulator reached a set that the chain owned", set, bank);
 
       a_ram_chain :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           (ram_en[set][bank] && sel_r[set][bank])
-          |-> $past(i_set_owner[set] && (i_chain_set == SET_W'(set))))
+          |-> $past(
+          i_set_owner[set] && (i_chain_set == SET_W'(set))
+      ))
       else $error("set %0d bank %0d: chain reached a set that it did not own", set, bank);
 
       // The select follows the owner once it has settled

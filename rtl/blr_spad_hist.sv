@@ -394,14 +394,13 @@ module blr_spad_hist
   a_handoff_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_handoff_valid |-> (o_handoff_frame.set == present_set_r))
-  else $error("offered frame names set %0d, set %0d is offered", o_handoff_frame.set,
-               present_set_r);
+  else $error("offer names set %0d for set %0d", o_handoff_frame.set, present_set_r);
 
   for (genvar set = 0; set < NUM_SETS; set++) begin : g_owner_assert
     logic free_seen;
     logic write_here;
 
-    assign free_seen = !check_open_r[set] && !check_ended_r[set] && !check_held_r[set];
+    assign free_seen  = !check_open_r[set] && !check_ended_r[set] && !check_held_r[set];
     assign write_here = (|o_acc_we) && !o_acc_all && (o_acc_set == SET_W'(set));
 
     // Exactly one of free, accumulating, waiting and chain, as the neighbours see it
@@ -411,8 +410,7 @@ module blr_spad_hist
         && ((set_state_r[set] == SET_ACCUM) == check_open_r[set])
         && ((set_state_r[set] == SET_WAIT) == check_ended_r[set])
         && ((set_state_r[set] == SET_CHAIN) == check_held_r[set]))
-    else $error("set %0d in state %0d against its claim, done, handoff and release", set,
-                 set_state_r[set]);
+    else $error("set %0d in state %0d against its claims and releases", set, set_state_r[set]);
 
     a_ports_seen :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -392,8 +392,9 @@ module blr_spad_sched
   else $error("blr_spad_sched: boundary late with a free set");
 
   a_boundary_only_when_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_frame_start |-> $past((check_due || check_held_r || o_idle) && i_run && (|i_set_free)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_frame_start |-> $past(
+      (check_due || check_held_r || o_idle) && i_run && (|i_set_free)
+  ))
   else $error("blr_spad_sched: boundary that was not due");
 
   a_wait_cycles :
