@@ -73,17 +73,18 @@ endef
 # inputs in its working folder, so the reference, the netlist and the hints of
 # synthesis are copied one folder below it. Only exit status 0 passes.
 # $(1) work folder, $(2) top, $(3) file list, $(4) netlist,
-# $(5) top parameters as NAME=VALUE, $(6) folder of synthesis stages
+# $(5) top parameters as NAME=VALUE, $(6) folder of synthesis stages,
+# $(7) optional libraries in place of SYNTH_LIBS
 EQUIV = eqcheck
 EQUIV_THREADS ?= 4
 define equiv
 rm -rf $(1) && mkdir -p $(1)/in && \
 cp $(4) $(1)/in/net.v && cp -r $(6) $(1)/in/stages && \
-$(SYNTH) ref --top $(2) $(addprefix --lib ,$(SYNTH_LIBS)) -D BLR_ASAP7_MACROS \
+$(SYNTH) ref --top $(2) $(addprefix --lib ,$(or $(7),$(SYNTH_LIBS))) -D BLR_ASAP7_MACROS \
   $(addprefix -G ,$(5)) -o $(1)/in/ref.v --findings $(1)/in/ref.found -F $(3) \
   > $(1)/ref.log 2>&1 || { tail -n 20 $(1)/ref.log; exit 1; } && \
 sed -e 's|@TOP@|$(2)|' -e 's|@THREADS@|$(EQUIV_THREADS)|' \
-  -e "s|@LIBS@|$(foreach lib,$(SYNTH_LIBS),'$(lib)',)|" -e 's|,\]|]|' \
+  -e "s|@LIBS@|$(foreach lib,$(or $(7),$(SYNTH_LIBS)),'$(lib)',)|" -e 's|,\]|]|' \
   $(ROOT)/tools/eqcheck.yaml > $(1)/job.yaml && \
 cd $(1) && { $(EQUIV) --config job.yaml > eqcheck.out 2>&1; status=$$?; \
   grep -h 'Verdict' eqcheck.out || tail -n 20 eqcheck.out; \
