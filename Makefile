@@ -206,6 +206,7 @@ clean:
 
 # Synthesis at the slow corner, full size and unit by unit
 SYNTH_SDC := $(ROOT)/syn/blr_top.sdc
+SPAD_SYNTH_SDC := $(ROOT)/syn/blr_spad_top.sdc
 SYNTH_UNITS := seq ingest accum banks fmt post dma csr
 SYNTH_MACROS_banks := --macro fakeregfile_64x64=1024
 
@@ -225,7 +226,7 @@ synth-m10:
 # The SPAD histogram processor at full size, 16 channels and 34 bank RAMs
 synth-spad:
 	@echo "synth: blr_spad_top, 16 channels"
-	@$(call synth,blr_spad_top,$(SPAD_RTL_F),$(BUILD)/synth/blr_spad_top,$(SYNTH_SDC),NUM_CHANNELS=16,,$(SPAD_SYNTH_LIBS))
+	@$(call synth,blr_spad_top,$(SPAD_RTL_F),$(BUILD)/synth/blr_spad_top,$(SPAD_SYNTH_SDC),NUM_CHANNELS=16,,$(SPAD_SYNTH_LIBS))
 	@$(SPAD_SYNTH_REPORT) --macro fakeram7_2048x39=34 $(BUILD)/synth/blr_spad_top
 
 synth-units: $(addprefix synth-unit-,$(SYNTH_UNITS))

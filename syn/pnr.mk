@@ -16,17 +16,24 @@ define pnr_took
 echo "pnr: $(1) took $$(( $$(date +%s) - $(2) )) s"
 endef
 
-.PHONY: pnr pnr-synth pnr-layout pnr-report pnr-equiv
+.PHONY: pnr pnr-blr pnr-synth pnr-layout pnr-report pnr-equiv
+
+# Lay out both blocks, the second even when the first fails
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-blr || status=1; \
+	$(MAKE) --no-print-directory pnr-spad || status=1; \
+	if [ $$status -ne 0 ]; then echo "pnr: FAILED"; exit 1; fi; echo "pnr: both blocks signed off"
 
 # A layout that the flow gives up on still has its figures reported and its
 # netlist checked, and the target fails at the end.
-pnr:
+pnr-blr:
 	@$(MAKE) --no-print-directory pnr-synth
 	@status=0; \
 	$(MAKE) --no-print-directory pnr-layout || status=1; \
 	$(MAKE) --no-print-directory pnr-report || status=1; \
 	$(MAKE) --no-print-directory pnr-equiv || status=1; \
-	if [ $$status -ne 0 ]; then echo "pnr: FAILED"; exit 1; fi; echo "pnr: signed off"
+	if [ $$status -ne 0 ]; then echo "pnr: blr_top FAILED"; exit 1; fi; echo "pnr: blr_top signed off"
 
 # Synthesize the layout build, keeping the inner stages for the equivalence check
 pnr-synth: SYNTH_THREADS = $(PNR_THREADS)
@@ -47,6 +54,55 @@ pnr-layout:
 # Print the layout figures and fail on any missing or failing one
 pnr-report:
 	@$(PYTHON) $(ROOT)/syn/pnr_report.py $(PNR_FLOW)
+
+# SPAD histogram processor at reduced size, from its own config and SDC
+SPAD_PNR_CONFIG := $(ROOT)/syn/spad_config.mk
+SPAD_PNR_SDC := $(ROOT)/syn/blr_spad_top.sdc
+SPAD_PNR_DIR := $(BUILD)/pnr_spad
+SPAD_PNR_SYNTH := $(SPAD_PNR_DIR)/synth
+SPAD_PNR_FLOW := $(SPAD_PNR_DIR)/flow
+SPAD_PNR_RESULTS := $(SPAD_PNR_FLOW)/results/asap7/blr_spad/base
+SPAD_PNR_PARAMS := $(shell sed -n 's/^export VERILOG_TOP_PARAMS *= *//p' $(SPAD_PNR_CONFIG) | xargs -n 2 printf '%s=%s ')
+
+# Two bank sets of one RAM per channel and one for the exposure
+SPAD_PNR_CHANNELS := $(patsubst NUM_CHANNELS=%,%,$(filter NUM_CHANNELS=%,$(SPAD_PNR_PARAMS)))
+SPAD_PNR_MACROS := $(shell echo $$(( 2 * ($(SPAD_PNR_CHANNELS) + 1) )))
+
+.PHONY: pnr-spad pnr-spad-synth pnr-spad-layout pnr-spad-report pnr-spad-equiv
+
+pnr-spad:
+	@$(MAKE) --no-print-directory pnr-spad-synth
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-spad-layout || status=1; \
+	$(MAKE) --no-print-directory pnr-spad-report || status=1; \
+	$(MAKE) --no-print-directory pnr-spad-equiv || status=1; \
+	if [ $$status -ne 0 ]; then echo "pnr: blr_spad_top FAILED"; exit 1; fi; echo "pnr: blr_spad_top signed off"
+
+pnr-spad-synth: SYNTH_THREADS = $(PNR_THREADS)
+pnr-spad-synth:
+	@echo "pnr: synthesis of blr_spad_top with $(SPAD_PNR_PARAMS)"
+	@rm -rf $(SPAD_PNR_SYNTH) && start=$$(date +%s) && \
+	$(call synth,blr_spad_top,$(SPAD_RTL_F),$(SPAD_PNR_SYNTH),$(SPAD_PNR_SDC),$(SPAD_PNR_PARAMS),$(SPAD_PNR_SYNTH)/stages,$(SPAD_SYNTH_LIBS)) && \
+	$(SPAD_SYNTH_REPORT) --macro fakeram7_2048x39=$(SPAD_PNR_MACROS) $(SPAD_PNR_SYNTH) && \
+	$(call pnr_took,synthesis,$$start)
+
+pnr-spad-layout:
+	@echo "pnr: layout of blr_spad_top on $(PNR_CORES) cores, log in $(SPAD_PNR_FLOW)/flow.log"
+	@test -f $(SPAD_PNR_SYNTH)/blr_spad_top.v || { echo "pnr: no synthesized netlist, run make pnr-spad-synth"; exit 1; }
+	@rm -rf $(SPAD_PNR_FLOW) && start=$$(date +%s) && \
+	$(call layout,$(SPAD_PNR_CONFIG),$(SPAD_PNR_FLOW),$(SPAD_PNR_SYNTH)/blr_spad_top.v,$(PNR_CORES),finish) && \
+	$(call pnr_took,layout,$$start)
+
+pnr-spad-report:
+	@$(PYTHON) $(ROOT)/syn/pnr_report.py --design blr_spad --macros $(SPAD_PNR_MACROS) $(SPAD_PNR_FLOW)
+
+pnr-spad-equiv:
+	@echo "pnr: equivalence of the routed blr_spad_top netlist to the RTL"
+	@test -f $(SPAD_PNR_RESULTS)/5_2_route.v || { echo "pnr: no routed netlist, run make pnr-spad-layout"; exit 1; }
+	@test -d $(SPAD_PNR_SYNTH)/stages || { echo "pnr: no synthesis stages, run make pnr-spad-synth"; exit 1; }
+	@start=$$(date +%s) && \
+	$(call equiv,$(SPAD_PNR_DIR)/equiv,blr_spad_top,$(SPAD_RTL_F),$(SPAD_PNR_RESULTS)/5_2_route.v,$(SPAD_PNR_PARAMS),$(SPAD_PNR_SYNTH)/stages,$(SPAD_SYNTH_LIBS)) && \
+	$(call pnr_took,equivalence,$$start)
 
 # Netlist tests: the full block synthesized and run on the simulator from
 # unknown state. The reset check uses the platform's cell models. The top-level

@@ -112,6 +112,7 @@ def main():
     parser.add_argument("--platform", default="asap7")
     parser.add_argument("--design", default="blr")
     parser.add_argument("--variant", default="base")
+    parser.add_argument("--macros", type=int, help="macro count that the layout must hold")
     args = parser.parse_args()
 
     reports = args.flow / "reports" / args.platform / args.design / args.variant
@@ -144,6 +145,8 @@ def main():
     print(f"  macro area            {area['macro_area']:12.1f} um2")
     print(f"  standard cells        {int(cells['cells']):12d}  (taps and fillers apart: {int(cells['physical'])})")
     print(f"  macros                {int(cells['macros']):12d}")
+    if args.macros is not None:
+        print(f"  macros expected       {args.macros:12d}")
     print("  corner check  worst slack ps   TNS ps  failing endpoints")
     for (corner, check), (worst, total, failing) in timing.items():
         print(f"  {corner:6s} {check:5s} {worst:12.1f}  {total:12.1f}  {failing:8d}")
@@ -158,6 +161,8 @@ def main():
     print(f"  timed on              {'extraction' if extracted else 'global route estimate':>12s}")
 
     failures = []
+    if args.macros is not None and int(cells["macros"]) != args.macros:
+        failures.append(f"{int(cells['macros'])} macros, expected {args.macros}")
     for (corner, check), (worst, _total, _failing) in timing.items():
         if worst < 0:
             failures.append(f"{check} slack {worst:.1f} ps at {corner}")
