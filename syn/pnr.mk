@@ -119,9 +119,16 @@ GATE_FAST_CELLS = $(filter-out %SEQ_RVT_TT_220101.v,$(GATE_CELLS)) $(DV)/gate/as
 GATE_SIM_ARGS := -nospecify
 GATE_RUN_NAMES := gate-reset gate-single_echo
 
-.PHONY: gate-test gate-synth gate-summary
+.PHONY: gate-test gate-test-blr gate-synth gate-summary
 
+# Test both netlists, the second even when the first fails
 gate-test:
+	@status=0; \
+	$(MAKE) --no-print-directory gate-test-blr || status=1; \
+	$(MAKE) --no-print-directory gate-test-spad || status=1; \
+	if [ $$status -ne 0 ]; then echo "gate: FAILED"; exit 1; fi; echo "gate: both netlists passed"
+
+gate-test-blr:
 	@start=$$(date +%s) && $(MAKE) --no-print-directory gate-synth && \
 	$(call pnr_took,netlist synthesis,$$start)
 	@rm -rf $(GATE_RUNS) && start=$$(date +%s) && \
@@ -150,6 +157,50 @@ $(GATE_RUNS)/gate-reset/status:
 
 $(GATE_RUNS)/gate-single_echo/status:
 	$(call run_group,$(GATE_RUNS)/gate-single_echo,blr_tb_gate,test_top,$(GATE_FAST_F),$(PY_PATH),test_top\.test_single_echo$$,$(GATE_SIM_ARGS))
+
+# SPAD histogram processor netlist tests, at full size on the RAM models: the
+# reset check with the kit's cell models, and the top-level test
+# test_bins_before_gate with the project's own flip-flop models. That test
+# checks the records of every channel against the model, whereas test_basic
+# places targets that only the first four channels can see.
+SPAD_GATE_DIR := $(BUILD)/gate_spad
+SPAD_GATE_SYNTH := $(SPAD_GATE_DIR)/synth
+SPAD_GATE_RUNS := $(SPAD_GATE_DIR)/runs
+SPAD_GATE_F := $(SPAD_GATE_DIR)/gate.f
+SPAD_GATE_FAST_F := $(SPAD_GATE_DIR)/gate_fast.f
+SPAD_GATE_RUN_NAMES := gate-spad-reset gate-spad-bins_before_gate
+
+.PHONY: gate-test-spad gate-spad-synth gate-spad-summary
+
+gate-test-spad:
+	@start=$$(date +%s) && $(MAKE) --no-print-directory gate-spad-synth && \
+	$(call pnr_took,SPAD netlist synthesis,$$start)
+	@rm -rf $(SPAD_GATE_RUNS) && start=$$(date +%s) && \
+	$(MAKE) --no-print-directory $(addprefix $(SPAD_GATE_RUNS)/,$(addsuffix /status,$(SPAD_GATE_RUN_NAMES))) && \
+	$(call pnr_took,SPAD netlist tests,$$start)
+	@$(MAKE) --no-print-directory gate-spad-summary
+
+gate-spad-synth: SYNTH_THREADS = $(PNR_THREADS)
+gate-spad-synth:
+	@echo "gate: synthesis of blr_spad_top, 16 channels"
+	@rm -rf $(SPAD_GATE_SYNTH)
+	@$(call synth,blr_spad_top,$(SPAD_RTL_F),$(SPAD_GATE_SYNTH),$(SPAD_PNR_SDC),NUM_CHANNELS=16,,$(SPAD_SYNTH_LIBS))
+	@$(SPAD_SYNTH_REPORT) --paths 1 --macro fakeram7_2048x39=34 $(SPAD_GATE_SYNTH)
+	@test -f $(GATE_CELL_DIR)/empty.v || { echo "gate: no cell models in $(GATE_CELL_DIR)"; exit 1; }
+	@test -f $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v || { echo "gate: no flip-flop models"; exit 1; }
+	@printf '%s\n' $(addprefix -v ,$(GATE_CELLS)) $(SPAD_GATE_SYNTH)/blr_spad_top.v \
+	  -F $(ROOT)/rtl/asap7/models.f $(DV)/gate/blr_spad_tb_gate.sv > $(SPAD_GATE_F)
+	@printf '%s\n' $(addprefix -v ,$(GATE_FAST_CELLS)) $(SPAD_GATE_SYNTH)/blr_spad_top.v \
+	  -F $(ROOT)/rtl/asap7/models.f $(DV)/gate/blr_spad_tb_gate.sv > $(SPAD_GATE_FAST_F)
+
+gate-spad-summary:
+	@$(CHECK_RESULTS) $(addprefix $(SPAD_GATE_RUNS)/,$(SPAD_GATE_RUN_NAMES))
+
+$(SPAD_GATE_RUNS)/gate-spad-reset/status:
+	$(call run_group,$(SPAD_GATE_RUNS)/gate-spad-reset,blr_spad_tb_gate,test_gate_spad_reset,$(SPAD_GATE_F),$(PY_PATH):$(DV)/gate,.,$(GATE_SIM_ARGS))
+
+$(SPAD_GATE_RUNS)/gate-spad-bins_before_gate/status:
+	$(call run_group,$(SPAD_GATE_RUNS)/gate-spad-bins_before_gate,blr_spad_tb_gate,test_spad_top,$(SPAD_GATE_FAST_F),$(SPAD_PY_PATH),test_spad_top\.test_bins_before_gate$$,$(GATE_SIM_ARGS))
 
 # Prove the routed netlist equal to the RTL of the layout build
 pnr-equiv:
