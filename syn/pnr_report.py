@@ -30,6 +30,12 @@ DRC_START_RE = re.compile(r"^violation type: (.+)$")
 DRC_DETAIL_RE = re.compile(r"^\s+(srcs|bbox|congestion information)\b.*$")
 
 
+PORT_RE = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s*)?(\S+?)\s*;$")
+GET_PORTS = r"\[get_ports\s+(?:\{([^}]*)\}|([^\s{}]+))\]"
+DELAY_RE = re.compile(rf"^set_(input|output)_delay\s+(.*){GET_PORTS}$")
+CLOCK_PORT_RE = re.compile(rf"^create_clock\s.*{GET_PORTS}$")
+
+
 class ReportError(Exception):
     pass
 
@@ -106,6 +112,60 @@ def parse_drc(path):
     return count, kinds
 
 
+def parse_ports(path):
+    """List the bits of the top-level ports of a netlist by direction."""
+    ports = {"input": [], "output": [], "inout": []}
+    for line in read_lines(path):
+        match = PORT_RE.match(line)
+        if not match:
+            continue
+        direction, msb, lsb, name = match.groups()
+        if msb is None:
+            ports[direction].append(name)
+        else:
+            low, high = sorted((int(msb), int(lsb)))
+            ports[direction].extend(f"{name}[{bit}]" for bit in range(low, high + 1))
+    if not ports["input"] or not ports["output"]:
+        raise ReportError(f"{path.name}: no input or output port found")
+    return ports
+
+
+def parse_port_delays(path):
+    """Collect the clock ports and the minimum and maximum delays set on ports."""
+    clocks = set()
+    delays = {"input": {}, "output": {}}
+    for line in read_lines(path):
+        text = line.strip()
+        match = CLOCK_PORT_RE.match(text)
+        if match:
+            clocks.update((match.group(1) or match.group(2)).split())
+            continue
+        if not text.startswith(("set_input_delay", "set_output_delay")):
+            continue
+        match = DELAY_RE.match(text)
+        if not match:
+            raise ReportError(f"{path.name}: line not understood: {line}")
+        direction, options, braced, bare = match.groups()
+        words = options.split()
+        kinds = {kind for kind in ("min", "max") if f"-{kind}" in words} or {"min", "max"}
+        for name in (braced or bare).split():
+            delays[direction].setdefault(name, set()).update(kinds)
+    return clocks, delays
+
+
+def check_port_delays(ports, clocks, delays):
+    """Return the port bits that lack a minimum or a maximum delay."""
+    missing = []
+    for direction in ("input", "output"):
+        for name in ports[direction]:
+            if name in clocks:
+                continue
+            lacking = {"min", "max"} - delays[direction].get(name, set())
+            if lacking:
+                missing.append(f"{name} ({', '.join(sorted(lacking))})")
+    return missing
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("flow", type=Path, help="work folder of the layout flow")
@@ -116,6 +176,7 @@ def main():
     args = parser.parse_args()
 
     reports = args.flow / "reports" / args.platform / args.design / args.variant
+    results = args.flow / "results" / args.platform / args.design / args.variant
     print(f"pnr report: reading {reports}")
     try:
         signoff = parse_signoff(reports / "5_signoff.rpt")
@@ -132,6 +193,11 @@ def main():
         if not reset:
             raise ReportError("no timed path from the reset: its cut was not taken back")
         drc_count, drc_kinds = parse_drc(reports / "5_route_drc.rpt")
+        ports = parse_ports(results / "5_2_route.v")
+        clocks, delays = parse_port_delays(results / "5_1_grt.sdc")
+        if not clocks:
+            raise ReportError("5_1_grt.sdc: no clock port")
+        port_missing = check_port_delays(ports, clocks, delays)
     except ReportError as error:
         print(f"pnr report: FAILED, {error}", file=sys.stderr)
         return 1
@@ -151,6 +217,10 @@ def main():
     for (corner, check), (worst, total, failing) in timing.items():
         print(f"  {corner:6s} {check:5s} {worst:12.1f}  {total:12.1f}  {failing:8d}")
     print(f"  reset setup slack     {min(reset):12.1f} ps")
+    port_bits = len(ports["input"]) + len(ports["output"]) - len(clocks & set(ports["input"]))
+    print(f"  port bits with minimum and maximum delays {port_bits - len(port_missing)} of {port_bits}")
+    for name in port_missing[:10]:
+        print(f"    lacking: {name}")
     print(f"  router DRC violations {drc_count:12d}")
     for kind, count in sorted(drc_kinds.items()):
         print(f"    {kind}: {count}")
@@ -168,6 +238,10 @@ def main():
             failures.append(f"{check} slack {worst:.1f} ps at {corner}")
     if signoff["parasitics"]["extracted"] != 1:
         failures.append("timing not on extracted parasitics")
+    if ports["inout"]:
+        failures.append(f"{len(ports['inout'])} bidirectional port bits, which the constraints do not cover")
+    if port_missing:
+        failures.append(f"{len(port_missing)} port bits without a minimum or maximum delay")
     if drc_count:
         failures.append(f"{drc_count} DRC violations")
     if routing["unrouted_nets"]:
