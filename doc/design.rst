@@ -19,7 +19,9 @@ stages and checks the configuration and collects status.
    AXI4-Lite --> blr_csr (staging, check, status, IRQ)        +--> AXI4 write master
 
 Shared types, widths, LFSR step functions, lane mapping and the record layout
-are in ``rtl/blr_pkg.sv``. Every unit is one module per file. Ports use
+are in ``rtl/blr_pkg.sv``. The run state and the byte strobe merge of the
+register unit are in ``rtl/blr_csr_pkg.sv``, which the SPAD histogram
+processor shares. Every unit is one module per file. Ports use
 ``i_``/``o_`` prefixes and the package's structs. All units share ``i_clk``
 and ``i_rst_n`` (synchronous, active low).
 
@@ -54,6 +56,8 @@ Units
      - AXI4-Lite registers, staging, commit, check engine, counters, interrupt
    * - ``blr_axil_port``
      - AXI4-Lite handshake, write and read capture, response hold, one read select stage (inside ``blr_csr``)
+   * - ``blr_run_ctrl``
+     - CTRL.GO, run state, start from idle, stop and IDLE event (inside ``blr_csr``)
    * - ``blr_top``
      - the ports of the block and the wiring
 

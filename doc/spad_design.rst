@@ -5,7 +5,8 @@ The block has one clock and one synchronous reset. A frame flows from the
 shot scheduler through the result port and the histogram unit into one of two
 bank sets, and from there through the rate unit and the detector to the DMA.
 The package ``blr_spad_pkg`` holds every width, the records that pass between
-the units and the ring layout.
+the units and the ring layout. The register unit takes its run state and byte
+strobe merge from ``blr_csr_pkg``, which Bichir-LRP shares.
 
 ::
 
@@ -24,6 +25,8 @@ the units and the ring layout.
      - registers, step table, staging, pending copy, check, counters, interrupt
    * - ``blr_axil_port``
      - AXI4-Lite handshake shared with Bichir-LRP, two read select stages, a write hold that the unit raises for a step table write during a check (inside ``blr_spad_csr``)
+   * - ``blr_run_ctrl``
+     - CTRL.GO and run state shared with Bichir-LRP, stepped on GO as written in the same cycle (inside ``blr_spad_csr``)
    * - ``blr_spad_sched``
      - active copy, shot timer, step table walk, frame boundaries, waiting for a set, shot outputs, window ends
    * - ``blr_spad_ingest``

@@ -25,6 +25,8 @@ blr_dma_pack.sv
 blr_dma_wdata.sv
 blr_dma.sv
 blr_check.sv
+blr_csr_pkg.sv
+blr_run_ctrl.sv
 blr_axil_port.sv
 blr_csr.sv
 blr_top.sv

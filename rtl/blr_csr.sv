@@ -2,6 +2,7 @@
 
 module blr_csr
   import blr_pkg::*;
+  import blr_csr_pkg::*;
 #(
     parameter int BLR_ECHO = 1,
     parameter int BLR_RCORR = 1,
@@ -75,10 +76,6 @@ module blr_csr
   localparam int STATUS_RUNNING = 4;
   localparam int STATUS_GAP = 5;
 
-  // Cycles after o_run falls before the idle inputs are trusted
-  localparam int STOP_SETTLE = 3;
-  localparam int SETTLE_W = 2;
-
   localparam logic [WORD_W-1:0] WORD_ID = REG_ID[AXIL_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] WORD_CTRL = REG_CTRL[AXIL_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] WORD_STATUS = REG_STATUS[AXIL_ADDR_W-1:2];
@@ -105,22 +102,6 @@ module blr_csr
   localparam logic [AXIL_DATA_W-1:0] ID_WORD = {
     ID_CODE, ID_VERSION, 4'd0, 4'(M_MAX), 2'd0, (BLR_RCORR != 0), (BLR_ECHO != 0)
   };
-
-  typedef enum logic [1:0] {
-    ST_IDLE,
-    ST_START,
-    ST_RUN,
-    ST_STOP
-  } run_state_e;
-
-  // Replace the strobed bytes of a register image
-  function automatic logic [AXIL_DATA_W-1:0] apply_strobe(input logic [AXIL_DATA_W-1:0] old_word,
-                                                          input logic [AXIL_DATA_W-1:0] new_word,
-                                                          input logic [STRB_W-1:0] strobe);
-    for (int i = 0; i < STRB_W; i++) begin
-      apply_strobe[8*i+:8] = strobe[i] ? new_word[8*i+:8] : old_word[8*i+:8];
-    end
-  endfunction
 
   // Register access
   logic write_fire;
@@ -201,15 +182,9 @@ module blr_csr
 
   // Run control
   run_state_e state_r;
-  run_state_e state_nxt;
-  logic [SETTLE_W-1:0] settle_r;
-  logic [SETTLE_W-1:0] settle_nxt;
   logic go_r;
-  logic go_nxt;
   logic run_r;
-  logic run_nxt;
   logic start_from_idle;
-  logic start_fail;
   logic idle_event;
   logic reject_event;
   logic reject_r;
@@ -465,68 +440,23 @@ module blr_csr
       .o_frame_cfg(check_frame_cfg)
   );
 
-  // Step the run state
-  always_comb begin
-    state_nxt = state_r;
-    settle_nxt = settle_r;
-    start_from_idle = 1'b0;
-    start_fail = 1'b0;
-    idle_event = 1'b0;
-
-    unique case (state_r)
-      ST_IDLE: begin
-        if (wr_ctrl && ctrl_merged[CTRL_GO]) begin
-          state_nxt = ST_START;
-          start_from_idle = 1'b1;
-        end
-      end
-      ST_START: begin
-        if (!go_r) begin
-          state_nxt = ST_IDLE;
-        end else if (check_done) begin
-          if (check_pass) begin
-            state_nxt = ST_RUN;
-          end else begin
-            state_nxt  = ST_IDLE;
-            start_fail = 1'b1;
-          end
-        end
-      end
-      ST_RUN: begin
-        if (!go_r) begin
-          state_nxt  = ST_STOP;
-          settle_nxt = SETTLE_W'(STOP_SETTLE);
-        end
-      end
-      ST_STOP: begin
-        if (settle_r != '0) begin
-          settle_nxt = settle_r - SETTLE_W'(1);
-        end else if (!i_seq_running && i_chain_idle) begin
-          idle_event = 1'b1;
-          if (go_r) begin
-            state_nxt = ST_START;
-            start_from_idle = 1'b1;
-          end else begin
-            state_nxt = ST_IDLE;
-          end
-        end
-      end
-      default: state_nxt = ST_IDLE;
-    endcase
-
-    run_nxt = state_nxt == ST_RUN;
-  end
-
-  // Apply GO writes and a failed start
-  always_comb begin
-    go_nxt = go_r;
-    if (wr_ctrl) begin
-      go_nxt = ctrl_merged[CTRL_GO];
-    end
-    if (start_fail) begin
-      go_nxt = 1'b0;
-    end
-  end
+  // Step the run state on the registered GO
+  blr_run_ctrl #(
+      .GO_SAME_CYCLE(0)
+  ) u_run (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_go_write   (wr_ctrl),
+      .i_go_data    (ctrl_merged[CTRL_GO]),
+      .i_check_done (check_done),
+      .i_check_pass (check_pass),
+      .i_idle       (!i_seq_running && i_chain_idle),
+      .o_go         (go_r),
+      .o_check_start(start_from_idle),
+      .o_idle_event (idle_event),
+      .o_state      (state_r),
+      .o_run        (run_r)
+  );
 
   // Take the check result
   always_comb begin
@@ -583,10 +513,6 @@ module blr_csr
   // Control registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= ST_IDLE;
-      settle_r <= '0;
-      go_r <= 1'b0;
-      run_r <= 1'b0;
       reject_r <= 1'b0;
       pend_valid_r <= 1'b0;
       irq_status_r <= '0;
@@ -594,10 +520,6 @@ module blr_csr
       irq_r <= 1'b0;
       ring_rd_r <= '0;
     end else begin
-      state_r <= state_nxt;
-      settle_r <= settle_nxt;
-      go_r <= go_nxt;
-      run_r <= run_nxt;
       reject_r <= reject_nxt;
       pend_valid_r <= pend_valid_nxt;
       irq_status_r <= irq_status_nxt;
@@ -667,13 +589,6 @@ module blr_csr
   endproperty
   a_run_after_pass :
   assert property (p_run_after_pass);
-
-  property p_run_state;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    o_run |-> state_r == ST_RUN;
-  endproperty
-  a_run_state :
-  assert property (p_run_state);
 
   property p_irq_event_kept;
     @(posedge i_clk) disable iff (!i_rst_n)

@@ -3,6 +3,8 @@ blr_spad_csr_pkg.sv
 blr_spad_dma_pkg.sv
 blr_fifo.sv
 blr_ram_1p.sv
+blr_csr_pkg.sv
+blr_run_ctrl.sv
 blr_axil_port.sv
 blr_spad_csr_check.sv
 blr_spad_csr.sv

@@ -3,6 +3,7 @@
 module blr_spad_csr
   import blr_spad_pkg::*;
   import blr_spad_csr_pkg::*;
+  import blr_csr_pkg::*;
 #(
     parameter int NUM_CHANNELS = MAX_CHANNELS
 ) (
@@ -70,10 +71,6 @@ module blr_spad_csr
   localparam int TABLE_W = WORD_W - STEP_IDX_W;
   localparam int INC_W = CHAN_W + 1;
 
-  // Cycles after o_run falls before i_idle is trusted
-  localparam int STOP_SETTLE = 3;
-  localparam int SETTLE_W = 2;
-
   // Word addresses
   localparam logic [WORD_W-1:0] WORD_ID = REG_ID[AXIL_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] WORD_CTRL = REG_CTRL[AXIL_ADDR_W-1:2];
@@ -115,22 +112,6 @@ module blr_spad_csr
   localparam int CNT_STRAY = 7;
   localparam int CNT_OUT_OF_GATE = 8;
   localparam int NUM_COUNTERS = 9;
-
-  typedef enum logic [1:0] {
-    ST_IDLE,
-    ST_START,
-    ST_RUN,
-    ST_STOP
-  } run_state_e;
-
-  // Replace the strobed bytes of a register image
-  function automatic logic [AXIL_DATA_W-1:0] apply_strobe(input logic [AXIL_DATA_W-1:0] old_word,
-                                                          input logic [AXIL_DATA_W-1:0] new_word,
-                                                          input logic [STRB_W-1:0] strobe);
-    for (int i = 0; i < STRB_W; i++) begin
-      apply_strobe[8*i+:8] = strobe[i] ? new_word[8*i+:8] : old_word[8*i+:8];
-    end
-  endfunction
 
   // Register image of one step table entry
   function automatic logic [AXIL_DATA_W-1:0] step_image(input spad_step_t entry);
@@ -212,15 +193,9 @@ module blr_spad_csr
 
   // Run control
   run_state_e state_r;
-  run_state_e state_nxt;
-  logic [SETTLE_W-1:0] settle_r;
-  logic [SETTLE_W-1:0] settle_nxt;
   logic go_r;
-  logic go_nxt;
   logic run_r;
-  logic run_nxt;
   logic start_from_idle;
-  logic start_fail;
   logic idle_event;
 
   // Check outcome and pending copy
@@ -471,64 +446,23 @@ module blr_spad_csr
       .o_cfg  (check_cfg)
   );
 
-  // Apply GO writes and a failed start
-  assign start_fail = (state_r == ST_START) && check_done && !check_pass;
-
-  always_comb begin
-    go_nxt = go_r;
-    if (wr_ctrl) begin
-      go_nxt = ctrl_merged[CTRL_GO];
-    end
-    if (start_fail) begin
-      go_nxt = 1'b0;
-    end
-  end
-
-  // Step the run state
-  always_comb begin
-    state_nxt = state_r;
-    settle_nxt = settle_r;
-    start_from_idle = 1'b0;
-    idle_event = 1'b0;
-
-    unique case (state_r)
-      ST_IDLE: begin
-        if (go_nxt) begin
-          state_nxt = ST_START;
-          start_from_idle = 1'b1;
-        end
-      end
-      ST_START: begin
-        if (!go_nxt) begin
-          state_nxt = ST_IDLE;
-        end else if (check_done && check_pass) begin
-          state_nxt = ST_RUN;
-        end
-      end
-      ST_RUN: begin
-        if (!go_nxt) begin
-          state_nxt  = ST_STOP;
-          settle_nxt = SETTLE_W'(STOP_SETTLE);
-        end
-      end
-      ST_STOP: begin
-        if (settle_r != '0) begin
-          settle_nxt = settle_r - SETTLE_W'(1);
-        end else if (i_idle) begin
-          idle_event = 1'b1;
-          if (go_nxt) begin
-            state_nxt = ST_START;
-            start_from_idle = 1'b1;
-          end else begin
-            state_nxt = ST_IDLE;
-          end
-        end
-      end
-      default: state_nxt = ST_IDLE;
-    endcase
-
-    run_nxt = state_nxt == ST_RUN;
-  end
+  // Step the run state on GO as written in the same cycle
+  blr_run_ctrl #(
+      .GO_SAME_CYCLE(1)
+  ) u_run (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_go_write   (wr_ctrl),
+      .i_go_data    (ctrl_merged[CTRL_GO]),
+      .i_check_done (check_done),
+      .i_check_pass (check_pass),
+      .i_idle       (i_idle),
+      .o_go         (go_r),
+      .o_check_start(start_from_idle),
+      .o_idle_event (idle_event),
+      .o_state      (state_r),
+      .o_run        (run_r)
+  );
 
   // Take the check outcome
   assign pend_load = check_done && check_pass;
@@ -591,10 +525,6 @@ module blr_spad_csr
   // Control registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= ST_IDLE;
-      settle_r <= '0;
-      go_r <= 1'b0;
-      run_r <= 1'b0;
       reject_r <= 1'b0;
       pend_valid_r <= 1'b0;
       irq_status_r <= '0;
@@ -603,10 +533,6 @@ module blr_spad_csr
       ring_rd_r <= '0;
       waited_r <= 1'b0;
     end else begin
-      state_r <= state_nxt;
-      settle_r <= settle_nxt;
-      go_r <= go_nxt;
-      run_r <= run_nxt;
       reject_r <= reject_nxt;
       pend_valid_r <= pend_valid_nxt;
       irq_status_r <= irq_status_nxt;
@@ -690,26 +616,12 @@ module blr_spad_csr
   a_pend_kept :
   assert property (p_pend_kept);
 
-  property p_no_run_in_start_check;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_START) && check_busy |-> !o_run;
-  endproperty
-  a_no_run_in_start_check :
-  assert property (p_no_run_in_start_check);
-
   property p_run_after_pass;
     @(posedge i_clk) disable iff (!i_rst_n)
     !o_run ##1 o_run |-> o_pend_valid && $past(pend_load);
   endproperty
   a_run_after_pass :
   assert property (p_run_after_pass);
-
-  property p_run_state;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    o_run |-> (state_r == ST_RUN) && go_r;
-  endproperty
-  a_run_state :
-  assert property (p_run_state);
 
   property p_irq_event_kept;
     @(posedge i_clk) disable iff (!i_rst_n)
