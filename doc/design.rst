@@ -55,7 +55,7 @@ Units
    * - ``blr_csr``
      - AXI4-Lite registers, staging, commit, check engine, counters, interrupt
    * - ``blr_axil_port``
-     - AXI4-Lite handshake, write and read capture, response hold, one read select stage (inside ``blr_csr``)
+     - AXI4-Lite handshake, write and read capture, write selects registered as the write address is taken, response hold, one read select stage (inside ``blr_csr``)
    * - ``blr_run_ctrl``
      - CTRL.GO, run state, start from idle, stop and IDLE event (inside ``blr_csr``)
    * - ``blr_top``
@@ -364,6 +364,13 @@ because the threshold is monotone in ``r``. Lags 0 and 1 are fed through the
 three-lag window again after the last lag to close the circle. Four dividers,
 one per list entry, form the offsets in parallel, and the list is ready about
 28 cycles after the last lag.
+
+The register unit decodes a write address in the cycle in which the address
+is taken, and the AXI4-Lite port keeps one select per writable register in
+place of the address. A write then combines one registered select with the data, and no address
+compare lies in the write cycle. A counter adds its event first and a clearing
+write selects the event alone after the add, so the select stays off the
+carry chain.
 
 The DMA engine packs profile words through a 32-deep FIFO into bursts that
 close on 128-byte lines. The first data burst of a frame and the final

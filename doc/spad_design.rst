@@ -24,7 +24,7 @@ strobe merge from ``blr_csr_pkg``, which Bichir-LRP shares.
    * - ``blr_spad_csr``
      - registers, step table, staging, pending copy, check, counters, interrupt
    * - ``blr_axil_port``
-     - AXI4-Lite handshake shared with Bichir-LRP, two read select stages, a write hold that the unit raises for a step table write during a check (inside ``blr_spad_csr``)
+     - AXI4-Lite handshake shared with Bichir-LRP, write selects registered as the write address is taken, two read select stages, a write hold that the unit raises for a step table write during a check (inside ``blr_spad_csr``)
    * - ``blr_run_ctrl``
      - CTRL.GO and run state shared with Bichir-LRP, stepped on GO as written in the same cycle (inside ``blr_spad_csr``)
    * - ``blr_spad_sched``

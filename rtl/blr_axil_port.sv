@@ -4,6 +4,7 @@ module blr_axil_port #(
     parameter  int ADDR_W      = 12,
     parameter  int DATA_W      = 32,
     parameter  int READ_STAGES = 1,
+    parameter  int SELECT_W    = 1,
     localparam int WORD_W      = ADDR_W - 2,
     localparam int STRB_W      = DATA_W / 8
 ) (
@@ -35,9 +36,12 @@ module blr_axil_port #(
     output logic [1:0] o_axil_rresp,
 
     // Register write
+    // The unit decodes the offered write address into i_aw_select, which is
+    // registered when the address is taken, so that a write needs no address compare.
+    input logic [SELECT_W-1:0] i_aw_select,
     input logic i_write_hold,
-    output logic o_write,
-    output logic [WORD_W-1:0] o_write_word,
+    output logic [SELECT_W-1:0] o_select,
+    output logic [SELECT_W-1:0] o_write_select,
     output logic [DATA_W-1:0] o_write_data,
     output logic [STRB_W-1:0] o_write_strb,
 
@@ -56,7 +60,7 @@ module blr_axil_port #(
   logic aw_full_r;
   logic w_full_r;
   logic b_valid_r;
-  logic [WORD_W-1:0] aw_word_r;
+  logic [SELECT_W-1:0] select_r;
   logic [DATA_W-1:0] w_data_r;
   logic [STRB_W-1:0] w_strb_r;
 
@@ -103,7 +107,7 @@ module blr_axil_port #(
 
   always_ff @(posedge i_clk) begin
     if (aw_fire) begin
-      aw_word_r <= i_axil_awaddr[ADDR_W-1:2];
+      select_r <= i_aw_select;
     end
     if (w_fire) begin
       w_data_r <= i_axil_wdata;
@@ -156,8 +160,8 @@ module blr_axil_port #(
   assign o_axil_rdata = r_data_r;
   assign o_axil_rresp = RESP_OKAY;
 
-  assign o_write = write_fire;
-  assign o_write_word = aw_word_r;
+  assign o_select = select_r;
+  assign o_write_select = write_fire ? select_r : '0;
   assign o_write_data = w_data_r;
   assign o_write_strb = w_strb_r;
   assign o_read_lookup = rd_stage_r[0];

@@ -103,34 +103,37 @@ module blr_csr
     ID_CODE, ID_VERSION, 4'd0, 4'(M_MAX), 2'd0, (BLR_RCORR != 0), (BLR_ECHO != 0)
   };
 
+  // One select per writable register
+  typedef struct packed {
+    logic ctrl;
+    logic frames;
+    logic drops;
+    logic overruns;
+    logic bus_errors;
+    logic gaps;
+    logic [NUM_BEAMS-1:0] clip;
+    logic irq_status;
+    logic irq_enable;
+    logic mode;
+    logic periods;
+    logic poly;
+    logic phase;
+    logic win;
+    logic echo_k;
+    logic ring_base;
+    logic ring_stride;
+    logic [NUM_BEAMS-1:0] delay;
+    logic ring_rd;
+  } write_select_t;
+
   // Register access
-  logic write_fire;
-  logic [WORD_W-1:0] aw_word_r;
+  logic [WORD_W-1:0] aw_word;
+  write_select_t aw_select;
+  write_select_t write_select;
   logic [AXIL_DATA_W-1:0] w_data_r;
   logic [STRB_W-1:0] w_strb_r;
   logic [WORD_W-1:0] ar_word_r;
   logic [AXIL_DATA_W-1:0] rd_word;
-
-  // Write decode
-  logic wr_ctrl;
-  logic wr_frames;
-  logic wr_drops;
-  logic wr_overruns;
-  logic wr_bus_errors;
-  logic wr_gaps;
-  logic [NUM_BEAMS-1:0] wr_clip;
-  logic wr_irq_status;
-  logic wr_irq_enable;
-  logic wr_mode;
-  logic wr_periods;
-  logic wr_poly;
-  logic wr_phase;
-  logic wr_win;
-  logic wr_echo_k;
-  logic wr_ring_base;
-  logic wr_ring_stride;
-  logic [NUM_BEAMS-1:0] wr_delay;
-  logic wr_ring_rd;
 
   // Register images
   logic [AXIL_DATA_W-1:0] ctrl_word;
@@ -222,12 +225,14 @@ module blr_csr
   logic [RING_IDX_W-1:0] ring_rd_nxt;
 
   // Take register reads and writes, with one read select stage.
-  // The read data is selected in the lookup cycle itself, so the lookup strobe goes unused.
+  // The read data is selected in the lookup cycle itself, so the lookup strobe goes unused,
+  // and no write is held, so the held select goes unused too.
   /* verilator lint_off PINCONNECTEMPTY */
   blr_axil_port #(
       .ADDR_W(AXIL_ADDR_W),
       .DATA_W(AXIL_DATA_W),
-      .READ_STAGES(1)
+      .READ_STAGES(1),
+      .SELECT_W($bits(write_select_t))
   ) u_port (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -248,9 +253,10 @@ module blr_csr
       .i_axil_rready(i_axil_rready),
       .o_axil_rdata(o_axil_rdata),
       .o_axil_rresp(o_axil_rresp),
+      .i_aw_select(aw_select),
       .i_write_hold(1'b0),
-      .o_write(write_fire),
-      .o_write_word(aw_word_r),
+      .o_select(),
+      .o_write_select(write_select),
       .o_write_data(w_data_r),
       .o_write_strb(w_strb_r),
       .o_read_lookup(),
@@ -334,31 +340,34 @@ module blr_csr
     endcase
   end
 
-  // Decode the write address
+  // Decode the offered write address; the port keeps the selects with the address
+  assign aw_word = i_axil_awaddr[AXIL_ADDR_W-1:2];
+
   always_comb begin
-    wr_ctrl = write_fire && (aw_word_r == WORD_CTRL);
-    wr_frames = write_fire && (aw_word_r == WORD_FRAMES);
-    wr_drops = write_fire && (aw_word_r == WORD_DROPS);
-    wr_overruns = write_fire && (aw_word_r == WORD_OVERRUNS);
-    wr_bus_errors = write_fire && (aw_word_r == WORD_BUS_ERRORS);
-    wr_gaps = write_fire && (aw_word_r == WORD_GAPS);
-    wr_irq_status = write_fire && (aw_word_r == WORD_IRQ_STATUS);
-    wr_irq_enable = write_fire && (aw_word_r == WORD_IRQ_ENABLE);
-    wr_mode = write_fire && (aw_word_r == WORD_CFG_MODE);
-    wr_periods = write_fire && (aw_word_r == WORD_CFG_PERIODS);
-    wr_poly = write_fire && (aw_word_r == WORD_CFG_POLY);
-    wr_phase = write_fire && (aw_word_r == WORD_CFG_PHASE);
-    wr_win = write_fire && (aw_word_r == WORD_WIN);
-    wr_echo_k = write_fire && (aw_word_r == WORD_ECHO_K);
-    wr_ring_base = write_fire && (aw_word_r == WORD_RING_BASE);
-    wr_ring_stride = write_fire && (aw_word_r == WORD_RING_STRIDE);
-    wr_ring_rd = write_fire && (aw_word_r == WORD_RING_RD);
+    aw_select = '0;
+    aw_select.ctrl = aw_word == WORD_CTRL;
+    aw_select.frames = aw_word == WORD_FRAMES;
+    aw_select.drops = aw_word == WORD_DROPS;
+    aw_select.overruns = aw_word == WORD_OVERRUNS;
+    aw_select.bus_errors = aw_word == WORD_BUS_ERRORS;
+    aw_select.gaps = aw_word == WORD_GAPS;
+    aw_select.irq_status = aw_word == WORD_IRQ_STATUS;
+    aw_select.irq_enable = aw_word == WORD_IRQ_ENABLE;
+    aw_select.mode = aw_word == WORD_CFG_MODE;
+    aw_select.periods = aw_word == WORD_CFG_PERIODS;
+    aw_select.poly = aw_word == WORD_CFG_POLY;
+    aw_select.phase = aw_word == WORD_CFG_PHASE;
+    aw_select.win = aw_word == WORD_WIN;
+    aw_select.echo_k = aw_word == WORD_ECHO_K;
+    aw_select.ring_base = aw_word == WORD_RING_BASE;
+    aw_select.ring_stride = aw_word == WORD_RING_STRIDE;
+    aw_select.ring_rd = aw_word == WORD_RING_RD;
 
     for (int b = 0; b < NUM_BEAMS; b++) begin
-      wr_clip[b] = write_fire && (aw_word_r[WORD_W-1:BEAM_W] == ARRAY_CLIP)
-          && (aw_word_r[BEAM_W-1:0] == BEAM_W'(b));
-      wr_delay[b] = write_fire && (aw_word_r[WORD_W-1:BEAM_W] == ARRAY_DELAY)
-          && (aw_word_r[BEAM_W-1:0] == BEAM_W'(b));
+      aw_select.clip[b] = (aw_word[WORD_W-1:BEAM_W] == ARRAY_CLIP)
+          && (aw_word[BEAM_W-1:0] == BEAM_W'(b));
+      aw_select.delay[b] = (aw_word[WORD_W-1:BEAM_W] == ARRAY_DELAY)
+          && (aw_word[BEAM_W-1:0] == BEAM_W'(b));
     end
   end
 
@@ -386,45 +395,45 @@ module blr_csr
     staging_nxt  = staging_r;
     poly_top_nxt = poly_top_r;
 
-    if (wr_ctrl) begin
+    if (write_select.ctrl) begin
       staging_nxt.diag = ctrl_merged[CTRL_DIAG];
     end
-    if (wr_mode) begin
+    if (write_select.mode) begin
       staging_nxt.m = mode_merged[3:0];
       staging_nxt.chip_div = mode_merged[11:8];
     end
-    if (wr_periods) begin
+    if (write_select.periods) begin
       staging_nxt.periods = periods_merged[PERIODS_W-1:0];
     end
-    if (wr_poly) begin
+    if (write_select.poly) begin
       staging_nxt.poly = poly_merged[STATE_W-1:0];
       poly_top_nxt = poly_merged[STATE_W];
     end
-    if (wr_phase) begin
+    if (write_select.phase) begin
       staging_nxt.phase = phase_merged[STATE_W-1:0];
     end
-    if (wr_win) begin
+    if (write_select.win) begin
       staging_nxt.bg_lo = win_merged[11:0];
       staging_nxt.bg_hi = win_merged[27:16];
     end
-    if (wr_echo_k) begin
+    if (write_select.echo_k) begin
       staging_nxt.echo_k = echo_k_merged[ECHO_K_W-1:0];
     end
-    if (wr_ring_base) begin
+    if (write_select.ring_base) begin
       staging_nxt.ring_base = ring_base_merged[AXIL_DATA_W-1:RING_LSB];
     end
-    if (wr_ring_stride) begin
+    if (write_select.ring_stride) begin
       staging_nxt.ring_stride = ring_stride_merged[AXIL_DATA_W-1:RING_LSB];
     end
     for (int b = 0; b < NUM_BEAMS; b++) begin
-      if (wr_delay[b]) begin
+      if (write_select.delay[b]) begin
         staging_nxt.delay[b] = delay_merged[b][DELAY_W-1:0];
       end
     end
   end
 
   // Run the check on a snapshot that includes this cycle's write
-  assign commit = wr_ctrl && w_strb_r[0] && w_data_r[CTRL_COMMIT];
+  assign commit = write_select.ctrl && w_strb_r[0] && w_data_r[CTRL_COMMIT];
   assign check_start = commit || start_from_idle;
 
   blr_check #(
@@ -446,7 +455,7 @@ module blr_csr
   ) u_run (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_go_write   (wr_ctrl),
+      .i_go_write   (write_select.ctrl),
       .i_go_data    (ctrl_merged[CTRL_GO]),
       .i_check_done (check_done),
       .i_check_pass (check_pass),
@@ -481,15 +490,18 @@ module blr_csr
   end
 
   // Count events; a clear in the cycle of an event keeps the event
+  // Select after the add, so that the write select stays off the carry chain
   always_comb begin
-    frames_nxt = (wr_frames ? '0 : frames_r) + CNT_W'(i_ev_frame);
-    drops_nxt = (wr_drops ? '0 : drops_r) + CNT_W'(i_ev_drop);
-    overruns_nxt = (wr_overruns ? '0 : overruns_r) + CNT_W'(i_ev_overrun);
-    bus_errors_nxt = (wr_bus_errors ? '0 : bus_errors_r) + CNT_W'(i_ev_bus_error);
-    gaps_nxt = (wr_gaps ? '0 : gaps_r) + CNT_W'(i_ev_gap);
-    gap_seen_nxt = (gap_seen_r && !wr_gaps) || i_ev_gap;
+    frames_nxt = write_select.frames ? CNT_W'(i_ev_frame) : frames_r + CNT_W'(i_ev_frame);
+    drops_nxt = write_select.drops ? CNT_W'(i_ev_drop) : drops_r + CNT_W'(i_ev_drop);
+    overruns_nxt = write_select.overruns ? CNT_W'(i_ev_overrun) : overruns_r + CNT_W'(i_ev_overrun);
+    bus_errors_nxt = write_select.bus_errors ? CNT_W'(i_ev_bus_error)
+        : bus_errors_r + CNT_W'(i_ev_bus_error);
+    gaps_nxt = write_select.gaps ? CNT_W'(i_ev_gap) : gaps_r + CNT_W'(i_ev_gap);
+    gap_seen_nxt = (gap_seen_r && !write_select.gaps) || i_ev_gap;
     for (int b = 0; b < NUM_BEAMS; b++) begin
-      clip_nxt[b] = (wr_clip[b] ? '0 : clip_r[b]) + CNT_W'(i_clip_event[b]);
+      clip_nxt[b] = write_select.clip[b] ? CNT_W'(i_clip_event[b])
+          : clip_r[b] + CNT_W'(i_clip_event[b]);
     end
   end
 
@@ -504,10 +516,10 @@ module blr_csr
     irq_event[IRQ_IDLE] = idle_event;
     irq_event[IRQ_GAP] = i_ev_gap;
 
-    irq_clear = wr_irq_status ? strobed_data[IRQ_W-1:0] : '0;
+    irq_clear = write_select.irq_status ? strobed_data[IRQ_W-1:0] : '0;
     irq_status_nxt = (irq_status_r & ~irq_clear) | irq_event;
-    irq_enable_nxt = wr_irq_enable ? irq_enable_merged[IRQ_W-1:0] : irq_enable_r;
-    ring_rd_nxt = wr_ring_rd ? ring_rd_merged[RING_IDX_W-1:0] : ring_rd_r;
+    irq_enable_nxt = write_select.irq_enable ? irq_enable_merged[IRQ_W-1:0] : irq_enable_r;
+    ring_rd_nxt = write_select.ring_rd ? ring_rd_merged[RING_IDX_W-1:0] : ring_rd_r;
   end
 
   // Control registers

@@ -113,6 +113,24 @@ module blr_spad_csr
   localparam int CNT_OUT_OF_GATE = 8;
   localparam int NUM_COUNTERS = 9;
 
+  // One select per writable register, and one for the whole step table
+  typedef struct packed {
+    logic ctrl;
+    logic irq_status;
+    logic irq_enable;
+    logic shot_period;
+    logic range;
+    logic steps;
+    logic win;
+    logic detect;
+    logic ring_base;
+    logic ring_stride;
+    logic ring_rd;
+    logic [NUM_COUNTERS-1:0] counter;
+    logic [MAX_STEPS-1:0] step;
+    logic step_table;
+  } write_select_t;
+
   // Register image of one step table entry
   function automatic logic [AXIL_DATA_W-1:0] step_image(input spad_step_t entry);
     step_image = '0;
@@ -121,9 +139,14 @@ module blr_spad_csr
   endfunction
 
   // Register writes
-  logic write_fire;
+  logic [WORD_W-1:0] aw_word;
+  write_select_t aw_select;
+  // The held address is used only for its step table select, which no write uses
+  /* verilator lint_off UNUSEDSIGNAL */
+  write_select_t held_select;
+  write_select_t write_select;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic write_held;
-  logic [WORD_W-1:0] aw_word_r;
   logic [AXIL_DATA_W-1:0] w_data_r;
   logic [STRB_W-1:0] w_strb_r;
 
@@ -135,22 +158,6 @@ module blr_spad_csr
   logic [AXIL_DATA_W-1:0] rd_step_r;
   logic rd_is_step_r;
   logic [AXIL_DATA_W-1:0] rd_word;
-
-  // Write decode
-  logic aw_table_step;
-  logic wr_ctrl;
-  logic wr_irq_status;
-  logic wr_irq_enable;
-  logic wr_shot_period;
-  logic wr_range;
-  logic wr_steps;
-  logic wr_win;
-  logic wr_detect;
-  logic wr_ring_base;
-  logic wr_ring_stride;
-  logic wr_ring_rd;
-  logic [MAX_STEPS-1:0] wr_step;
-  logic [NUM_COUNTERS-1:0] wr_counter;
 
   // Register images
   logic [AXIL_DATA_W-1:0] ctrl_word;
@@ -228,14 +235,14 @@ module blr_spad_csr
 
   // Hold a step table write while a check runs, because the check reads the
   // staging table in place instead of keeping its own copy.
-  assign aw_table_step = aw_word_r[WORD_W-1:STEP_IDX_W] == TABLE_STEP;
-  assign write_held = aw_table_step && check_busy;
+  assign write_held = held_select.step_table && check_busy;
 
   // Take register reads and writes, select the read data in two stages
   blr_axil_port #(
       .ADDR_W(AXIL_ADDR_W),
       .DATA_W(AXIL_DATA_W),
-      .READ_STAGES(2)
+      .READ_STAGES(2),
+      .SELECT_W($bits(write_select_t))
   ) u_port (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -256,9 +263,10 @@ module blr_spad_csr
       .i_axil_rready(i_axil_rready),
       .o_axil_rdata(o_axil_rdata),
       .o_axil_rresp(o_axil_rresp),
+      .i_aw_select(aw_select),
       .i_write_hold(write_held),
-      .o_write(write_fire),
-      .o_write_word(aw_word_r),
+      .o_select(held_select),
+      .o_write_select(write_select),
       .o_write_data(w_data_r),
       .o_write_strb(w_strb_r),
       .o_read_lookup(ar_full_r),
@@ -340,33 +348,36 @@ module blr_spad_csr
     endcase
   end
 
-  // Decode the write address
+  // Decode the offered write address; the port keeps the selects with the address
+  assign aw_word = i_axil_awaddr[AXIL_ADDR_W-1:2];
+
   always_comb begin
-    wr_ctrl = write_fire && (aw_word_r == WORD_CTRL);
-    wr_irq_status = write_fire && (aw_word_r == WORD_IRQ_STATUS);
-    wr_irq_enable = write_fire && (aw_word_r == WORD_IRQ_ENABLE);
-    wr_shot_period = write_fire && (aw_word_r == WORD_SHOT_PERIOD);
-    wr_range = write_fire && (aw_word_r == WORD_RANGE);
-    wr_steps = write_fire && (aw_word_r == WORD_STEPS);
-    wr_win = write_fire && (aw_word_r == WORD_WIN);
-    wr_detect = write_fire && (aw_word_r == WORD_DETECT);
-    wr_ring_base = write_fire && (aw_word_r == WORD_RING_BASE);
-    wr_ring_stride = write_fire && (aw_word_r == WORD_RING_STRIDE);
-    wr_ring_rd = write_fire && (aw_word_r == WORD_RING_RD);
+    aw_select = '0;
+    aw_select.ctrl = aw_word == WORD_CTRL;
+    aw_select.irq_status = aw_word == WORD_IRQ_STATUS;
+    aw_select.irq_enable = aw_word == WORD_IRQ_ENABLE;
+    aw_select.shot_period = aw_word == WORD_SHOT_PERIOD;
+    aw_select.range = aw_word == WORD_RANGE;
+    aw_select.steps = aw_word == WORD_STEPS;
+    aw_select.win = aw_word == WORD_WIN;
+    aw_select.detect = aw_word == WORD_DETECT;
+    aw_select.ring_base = aw_word == WORD_RING_BASE;
+    aw_select.ring_stride = aw_word == WORD_RING_STRIDE;
+    aw_select.ring_rd = aw_word == WORD_RING_RD;
 
-    wr_counter = '0;
-    wr_counter[CNT_FRAMES] = write_fire && (aw_word_r == WORD_FRAMES);
-    wr_counter[CNT_DROPS] = write_fire && (aw_word_r == WORD_DROPS);
-    wr_counter[CNT_WAIT_CYCLES] = write_fire && (aw_word_r == WORD_WAIT_CYCLES);
-    wr_counter[CNT_BUS_ERRORS] = write_fire && (aw_word_r == WORD_BUS_ERRORS);
-    wr_counter[CNT_MISSED] = write_fire && (aw_word_r == WORD_MISSED);
-    wr_counter[CNT_LATE] = write_fire && (aw_word_r == WORD_LATE);
-    wr_counter[CNT_EXTRA] = write_fire && (aw_word_r == WORD_EXTRA);
-    wr_counter[CNT_STRAY] = write_fire && (aw_word_r == WORD_STRAY);
-    wr_counter[CNT_OUT_OF_GATE] = write_fire && (aw_word_r == WORD_OUT_OF_GATE);
+    aw_select.counter[CNT_FRAMES] = aw_word == WORD_FRAMES;
+    aw_select.counter[CNT_DROPS] = aw_word == WORD_DROPS;
+    aw_select.counter[CNT_WAIT_CYCLES] = aw_word == WORD_WAIT_CYCLES;
+    aw_select.counter[CNT_BUS_ERRORS] = aw_word == WORD_BUS_ERRORS;
+    aw_select.counter[CNT_MISSED] = aw_word == WORD_MISSED;
+    aw_select.counter[CNT_LATE] = aw_word == WORD_LATE;
+    aw_select.counter[CNT_EXTRA] = aw_word == WORD_EXTRA;
+    aw_select.counter[CNT_STRAY] = aw_word == WORD_STRAY;
+    aw_select.counter[CNT_OUT_OF_GATE] = aw_word == WORD_OUT_OF_GATE;
 
+    aw_select.step_table = aw_word[WORD_W-1:STEP_IDX_W] == TABLE_STEP;
     for (int i = 0; i < MAX_STEPS; i++) begin
-      wr_step[i] = write_fire && aw_table_step && (aw_word_r[STEP_IDX_W-1:0] == STEP_IDX_W'(i));
+      aw_select.step[i] = aw_select.step_table && (aw_word[STEP_IDX_W-1:0] == STEP_IDX_W'(i));
     end
   end
 
@@ -393,35 +404,35 @@ module blr_spad_csr
     stage_nxt = stage_r;
     stage_steps_nxt = stage_steps_r;
 
-    if (wr_ctrl) begin
+    if (write_select.ctrl) begin
       stage_nxt.raw = ctrl_merged[CTRL_RAW];
     end
-    if (wr_shot_period) begin
+    if (write_select.shot_period) begin
       stage_nxt.shot_period = shot_period_merged[PERIOD_W-1:0];
     end
-    if (wr_range) begin
+    if (write_select.range) begin
       stage_nxt.range_end = range_merged[RANGE_END_LSB+:RANGE_W];
       stage_nxt.bin_shift = range_merged[BIN_SHIFT_LSB+:SHIFT_REG_W];
     end
-    if (wr_steps) begin
+    if (write_select.steps) begin
       stage_nxt.steps = steps_merged[STEPS_W-1:0];
     end
-    if (wr_win) begin
+    if (write_select.win) begin
       stage_nxt.bg_lo = win_merged[BG_LO_LSB+:BIN_W];
       stage_nxt.bg_hi = win_merged[BG_HI_LSB+:BIN_W];
     end
-    if (wr_detect) begin
+    if (write_select.detect) begin
       stage_nxt.echo_k = detect_merged[ECHO_K_LSB+:ECHO_K_W];
       stage_nxt.width  = detect_merged[WIDTH_LSB+:WIDTH_W];
     end
-    if (wr_ring_base) begin
+    if (write_select.ring_base) begin
       stage_nxt.ring_base = ring_base_merged[AXIL_DATA_W-1:RING_LSB];
     end
-    if (wr_ring_stride) begin
+    if (write_select.ring_stride) begin
       stage_nxt.ring_stride = ring_stride_merged[AXIL_DATA_W-1:RING_LSB];
     end
     for (int i = 0; i < MAX_STEPS; i++) begin
-      if (wr_step[i]) begin
+      if (write_select.step[i]) begin
         stage_steps_nxt[i].delay = step_merged[i][STEP_DELAY_LSB+:CODE_W];
         stage_steps_nxt[i].shots = step_merged[i][STEP_SHOTS_LSB+:SHOTS_W];
       end
@@ -429,7 +440,7 @@ module blr_spad_csr
   end
 
   // Check a snapshot that includes this cycle's write
-  assign commit = wr_ctrl && w_strb_r[0] && w_data_r[CTRL_COMMIT];
+  assign commit = write_select.ctrl && w_strb_r[0] && w_data_r[CTRL_COMMIT];
   assign check_start = commit || start_from_idle;
 
   blr_spad_csr_check #(
@@ -452,7 +463,7 @@ module blr_spad_csr
   ) u_run (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_go_write   (wr_ctrl),
+      .i_go_write   (write_select.ctrl),
       .i_go_data    (ctrl_merged[CTRL_GO]),
       .i_check_done (check_done),
       .i_check_pass (check_pass),
@@ -499,10 +510,10 @@ module blr_spad_csr
 
     // Select after the add, so that the write decode stays off the carry chain
     for (int k = 0; k < NUM_COUNTERS; k++) begin
-      counter_nxt[k] = wr_counter[k] ? EVENT_CNT_W'(counter_inc[k])
+      counter_nxt[k] = write_select.counter[k] ? EVENT_CNT_W'(counter_inc[k])
           : counter_r[k] + EVENT_CNT_W'(counter_inc[k]);
     end
-    waited_nxt = (waited_r && !wr_counter[CNT_WAIT_CYCLES]) || i_ev_wait;
+    waited_nxt = (waited_r && !write_select.counter[CNT_WAIT_CYCLES]) || i_ev_wait;
   end
 
   // Update interrupts and the read index; a new event wins over a clear
@@ -516,10 +527,10 @@ module blr_spad_csr
     irq_event[IRQ_IDLE] = idle_event;
     irq_event[IRQ_PORT] = i_ev_missed || i_ev_late || i_ev_extra || i_ev_stray;
 
-    irq_clear = wr_irq_status ? strobed_data[IRQ_W-1:0] : '0;
+    irq_clear = write_select.irq_status ? strobed_data[IRQ_W-1:0] : '0;
     irq_status_nxt = (irq_status_r & ~irq_clear) | irq_event;
-    irq_enable_nxt = wr_irq_enable ? irq_enable_merged[IRQ_W-1:0] : irq_enable_r;
-    ring_rd_nxt = wr_ring_rd ? ring_rd_merged[RING_IDX_W-1:0] : ring_rd_r;
+    irq_enable_nxt = write_select.irq_enable ? irq_enable_merged[IRQ_W-1:0] : irq_enable_r;
+    ring_rd_nxt = write_select.ring_rd ? ring_rd_merged[RING_IDX_W-1:0] : ring_rd_r;
   end
 
   // Control registers
