@@ -4,6 +4,7 @@
 # Usage: dv/mutants/draw.sh                  first draw, 30 rows
 #        dv/mutants/draw.sh --spad            first draw of the SPAD histogram processor, 30 rows
 #        dv/mutants/draw.sh --add UNIT CLASS  one more row for UNIT, CLASS control or data
+#        dv/mutants/draw.sh --add UNIT CLASS FILE  the same, drawn from FILE only (a module the unit now shares)
 #        dv/mutants/draw.sh --list UNIT       candidate lines of UNIT
 #        dv/mutants/draw.sh --remove ID REASON  move a row that does not build or whose line is gone to removed.tsv
 #
@@ -28,9 +29,9 @@ units=(
   "post     blr_post.sv,blr_post_acc.sv,blr_post_full.sv,blr_post_mul.sv,blr_post_out.sv,blr_post_round.sv,blr_post_window.sv 1 2 unit-post"
   "div      blr_div.sv                        1 1 unit-post"
   "echo     blr_echo.sv,blr_echo_div.sv       1 1 full-single_echo"
-  "dma      blr_dma.sv,blr_dma_pack.sv,blr_dma_wdata.sv 2 1 full-bus_error"
+  "dma      blr_dma.sv,blr_dma_pack.sv,blr_dma_wdata.sv,blr_dma_beats.sv 2 1 full-bus_error"
   "fifo     blr_fifo.sv                       1 1 unit-post"
-  "csr      blr_csr.sv                        1 2 full-registers"
+  "csr      blr_csr.sv,blr_run_ctrl.sv                                    1 2 full-registers"
   "check    blr_check.sv                      1 1 full-registers"
 )
 
@@ -239,9 +240,13 @@ if [[ ${1:-} == --remove ]]; then
 fi
 
 if [[ ${1:-} == --add ]]; then
-  [[ $# -eq 3 ]] || { echo "usage: $0 --add UNIT control|data" >&2; exit 2; }
+  [[ $# -eq 3 || $# -eq 4 ]] || { echo "usage: $0 --add UNIT control|data [FILE]" >&2; exit 2; }
   [[ -f $table ]] || { echo "draw: no table yet, run without --add first" >&2; exit 1; }
   read -r unit files _ _ test <<<"$(unit_row "$2")"
+  if [[ $# -eq 4 ]]; then
+    [[ -f rtl/$4 ]] || { echo "draw: no file rtl/$4" >&2; exit 1; }
+    files=$4
+  fi
   last=$(cat "$table" "$removed" 2>/dev/null |
     awk -F'\t' '/^m[0-9]/ {sub(/^m/, "", $1); if ($1 + 0 > n) n = $1 + 0} END {print n + 0}')
   echo "draw: adding one $3 row for $unit as m$(printf %02d $((last + 1)))"
