@@ -44,8 +44,23 @@ COV_CLOCK_blr_dma_tb := clk
 COV_CLOCK_blr_fmt_tb := clk
 COV_CLOCK_blr_ingest_tb := clk
 
+# SPAD histogram processor: one model per channel count that its coverage runs use
+SPAD_COV_CHANNELS := 16 4 1
+COV_MODEL_NAMES += $(addprefix spad,$(SPAD_COV_CHANNELS))
+$(foreach n,$(SPAD_COV_CHANNELS),$(eval COV_TOP_spad$(n) := blr_spad_tb_top))
+$(foreach n,$(SPAD_COV_CHANNELS),$(eval COV_LIST_spad$(n) := $(SPAD_TB_F)))
+$(foreach n,$(SPAD_COV_CHANNELS),$(eval COV_COVER_spad$(n) := $(wildcard $(COV_DIR)/blr_spad_cover_*.sv)))
+$(foreach n,$(SPAD_COV_CHANNELS),$(eval PARAMS_spad$(n) := -GNUM_CHANNELS=$(n)))
+COV_CLOCK_blr_spad_tb_top := i_clk
+
+# Sources of the models, so that a change to one block's bench or cover points
+# rebuilds only that block's models
 COV_SOURCES := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.f $(DV)/tb/* $(DV)/tb/verilator/* \
-  $(DV)/unit/*/*.sv $(DV)/unit/*/tb.f $(COV_DIR)/*.sv)
+  $(DV)/unit/*/*.sv $(DV)/unit/*/tb.f $(COV_DIR)/blr_cover_*.sv)
+SPAD_COV_SOURCES := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.f $(DV)/tb/verilator/* $(SPAD_DV)/tb/* \
+  $(COV_DIR)/blr_spad_cover_*.sv)
+$(addprefix $(COV_MODELS)/,$(addsuffix /Vtop,$(filter-out spad%,$(COV_MODEL_NAMES)))): $(COV_SOURCES)
+$(addprefix $(COV_MODELS)/spad,$(addsuffix /Vtop,$(SPAD_COV_CHANNELS))): $(SPAD_COV_SOURCES)
 
 COCOTB_CONFIG = $(PYTHON) -m cocotb_tools.config
 COV_LIB_DIR = $(shell $(COCOTB_CONFIG) --lib-dir)
@@ -55,7 +70,7 @@ COV_GPI_USERS = $(shell $(COCOTB_CONFIG) --libpython);$(shell $(COCOTB_CONFIG) -
 
 # Build one model with line, branch and user coverage and assertions on.
 # The model is named Vdut and wrapped as Vtop for the cocotb main.
-$(COV_MODELS)/%/Vtop: $(COV_SOURCES)
+$(COV_MODELS)/%/Vtop:
 	@echo "coverage: building model $*"
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@$(VERILATOR) --cc --exe --build --build-jobs $(COV_BUILD_JOBS) -Mdir $(@D) \
@@ -115,15 +130,35 @@ $(COV_RUNS)/sweep-%/status: $(COV_MODELS)/full/Vtop
 $(COV_RUNS)/time-%/status: $(COV_MODELS)/full/Vtop
 	$(call cov_run,$(@D),full,blr_tb_top,test_timebase,$(PY_PATH),test_timebase\.test_$*$$)
 
+# SPAD runs of make coverage: the fewest and shortest that reach every SPAD cover
+# point, on one, four and 16 channels. Every SPAD run can also be run by name
+# under Verilator. A run uses the model of its own channel count unless one is
+# given below. ring_wrap runs on one channel, which reaches its point sooner, and
+# the counts without a model take one that holds every channel the test uses.
+SPAD_COV_TESTS := long_runs ring_wrap widths every_shift ring_full reset_mid_burst bus_error \
+  window_edges port_rows registers
+SPAD_COV_CHANNELS_ring_wrap := 1
+SPAD_COV_CHANNELS_max_shots := 1
+SPAD_COV_CHANNELS_broken_plateau := 16
+spad_cov_model = spad$(or $(SPAD_COV_CHANNELS_$(1)),$(call SPAD_CHANNELS,$(1)))
+
+define spad_cov_rule
+$(COV_RUNS)/spad-$(1)/status: $(COV_MODELS)/$(call spad_cov_model,$(1))/Vtop
+	$$(call cov_run,$$(@D),$(call spad_cov_model,$(1)),blr_spad_tb_top,$(call spad_module,$(1)),$(SPAD_PY_PATH),$(call spad_module,$(1))\.test_$(1)$$$$)
+endef
+
+$(foreach test,$(patsubst spad-%,%,$(SPAD_RUN_NAMES)),$(eval $(call spad_cov_rule,$(test))))
+
 # Let a run be named from the repository root as build/coverage/runs/NAME/status
 build/coverage/runs/%/status:
 	@$(MAKE) --no-print-directory $(COV_RUNS)/$*/status
 
-# Every run of make test on the shipped builds. The reduced layout build and
-# the macro models are left out, because coverage is counted on the shipped RTL.
-# The SPAD histogram processor's runs are left out too, because its coverage
-# is not measured yet.
-COV_RUN_DIRS = $(addprefix $(COV_RUNS)/,$(filter-out m10-% m10perf-% fmtm10-% fmtmacro-% spad-%,$(RUN_NAMES)))
+# Every run of make test on the shipped builds of Bichir-LRP. The reduced layout
+# build and the macro models are left out, because coverage is counted on the
+# shipped RTL. Of the SPAD runs only those listed above run, because together
+# they reach every SPAD cover point and the figures well above the target.
+COV_RUN_DIRS = $(addprefix $(COV_RUNS)/,$(filter-out m10-% m10perf-% fmtm10-% fmtmacro-% spad-%,$(RUN_NAMES)) \
+  $(addprefix spad-,$(SPAD_COV_TESTS)))
 
 .PHONY: coverage coverage-models coverage-runs coverage-report
 
