@@ -733,7 +733,8 @@ async def reset_case(dut, when):
             await bench.cycles(8)
     elif when == "chain":
         frame = await next_frame_start(bench)
-        while not frame.complete or bench.n < frame.window_end + 600:
+        # Reset while the rate unit and the detector still work on the frame
+        while not frame.complete or bench.n < frame.window_end + 200:
             await bench.cycles(8)
     else:
         bench.set_stalls(aw=0.3, w=0.8)
