@@ -453,6 +453,8 @@ module blr_spad_ingest
   logic [1:0] check_accepts_r;
   logic [SLOTS-1:0] check_slot_busy_r;
   logic [NUM_SETS-1:0] check_owned_r;
+  logic [NUM_SETS-1:0] check_closed_r;
+  logic [FIFO_COUNT_W:0] check_queued_r[NUM_SETS];
 
   // Follow the accepts of the window, the frames in flight and the sets they own
   always_ff @(posedge i_clk) begin
@@ -473,6 +475,28 @@ module blr_spad_ingest
       if (o_done_valid) begin
         check_slot_busy_r[done_slot_r]  <= 1'b0;
         check_owned_r[o_done_frame.set] <= 1'b0;
+      end
+    end
+  end
+
+  // Follow each set's accepted results to their events, and its frame from close to done
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_closed_r <= '0;
+      for (int s = 0; s < NUM_SETS; s++) begin
+        check_queued_r[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < NUM_SETS; s++) begin
+        check_queued_r[s] <= check_queued_r[s]
+            + (FIFO_COUNT_W + 1)'(cls_accept_r && (cls_entry_r.set == SET_W'(s)))
+            - (FIFO_COUNT_W + 1)'(o_event_valid && (o_event.set == SET_W'(s)));
+      end
+      if (cls_close_r) begin
+        check_closed_r[cls_entry_r.set] <= 1'b1;
+      end
+      if (o_done_valid) begin
+        check_closed_r[o_done_frame.set] <= 1'b0;
       end
     end
   end
@@ -526,6 +550,24 @@ module blr_spad_ingest
 
   a_ahead_in_fifo :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ahead_r <= fifo_count);
+
+  a_done_after_own_events :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_done_valid |-> check_closed_r[o_done_frame.set] && check_queued_r[o_done_frame.set] == '0)
+  else $error("blr_spad_ingest: frame done before its own events or its last window");
+
+  a_events_after_previous_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_event_valid |-> (check_closed_r & ~(NUM_SETS'(1) << o_event.set)) == '0)
+  else $error("blr_spad_ingest: event of a frame ahead of the previous frame's done");
+
+  a_accept_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept |-> win_r.open && res_tag_r == win_r.tag);
+
+  a_missed_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    win_end_r |-> (missed != (check_accepts_r != '0 || accept)));
 
   a_first_after_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) shot_fire_r && shot_r.first |-> $past(
