@@ -681,6 +681,20 @@ module blr_spad_dma
   logic rd_sane_r;
   logic [RING_IDX_W-1:0] rd_prev_r;
 
+  localparam int CHECK_CLAIMS = 4;
+  localparam int CHECK_BEATS_W = TOTAL_W + 2;
+  localparam int ENTRY_PAGES = entry_bytes(NUM_CHANNELS) >> PAGE_OFF_W;
+
+  logic [PAGE_W-1:0] check_claim_page;
+  logic [NB_W-1:0] check_claim_chan_beats;
+  logic [CHECK_BEATS_W-1:0] check_claim_beats;
+  logic [PAGE_W-1:0] check_page_r[CHECK_CLAIMS];
+  logic [RING_IDX_W-1:0] check_fin_r;
+  logic [NUM_CTX-1:0] check_live_r;
+  logic [PAGE_W-1:0] check_ctx_page_r[NUM_CTX];
+  logic [CHECK_BEATS_W-1:0] check_rec_total_r[NUM_CTX];
+  logic [CHECK_BEATS_W-1:0] check_rec_beats_r[NUM_CTX];
+
   // Check the layout that the address forms rely on
   initial begin
     if (HDR_OFF + MAX_CHANNELS * HDR_STRIDE > (1 << PAGE_OFF_W) || DESC_WORDS != HDR_WORDS
@@ -757,6 +771,70 @@ module blr_spad_dma
       end
     end
   end
+
+  // Record the entry and the record beats of every claim
+  assign check_claim_page = i_claim_frame.cfg.ring_base[AXI_ADDR_W-1:PAGE_OFF_W]
+      + PAGE_W'(claim_idx_r[ENTRY_SEL_W-1:0]) * i_claim_frame.cfg.ring_stride[AXI_ADDR_W-1:PAGE_OFF_W];
+  assign check_claim_chan_beats = (NB_W'(BEAT_BINS - 1) + claim_nb) >> $clog2(BEAT_BINS);
+  assign check_claim_beats = CHECK_BEATS_W'(NUM_CHANNELS)
+      * (CHECK_BEATS_W'(HDR_WORDS) + (i_claim_frame.cfg.raw ? CHECK_BEATS_W'(2) : CHECK_BEATS_W'(1))
+      * CHECK_BEATS_W'(check_claim_chan_beats));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_fin_r  <= '0;
+      check_live_r <= '0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        check_rec_beats_r[c] <= '0;
+      end
+    end else begin
+      if (claim) begin
+        check_page_r[claim_idx_r[$clog2(CHECK_CLAIMS)-1:0]] <= check_claim_page;
+        check_ctx_page_r[claim_ctx] <= check_claim_page;
+        check_rec_total_r[claim_ctx] <= check_claim_beats;
+        check_live_r[claim_ctx] <= 1'b1;
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (claim && claim_ctx == CTX_W'(c)) begin
+          check_rec_beats_r[c] <= '0;
+        end else if (aw_fire && aw_ctx_r == CTX_W'(c) && (aw_src_r inside {SRC_HDR, SRC_RAW, SRC_RATE}))
+            begin
+          check_rec_beats_r[c] <= check_rec_beats_r[c] + CHECK_BEATS_W'(awlen_r) + 1'b1;
+        end
+      end
+      if (aw_fire && aw_src_r == SRC_FINAL) begin
+        check_fin_r <= check_fin_r + 1'b1;
+      end
+      if (b_fire && check_src[check_resp_rd_r] == SRC_FINAL) begin
+        check_live_r[check_ctx[check_resp_rd_r]] <= 1'b0;
+      end
+    end
+  end
+
+  final_in_claim_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_awvalid && aw_src_r == SRC_FINAL
+      |-> check_fin_r != claim_idx_r
+      && o_axi_awaddr == {check_page_r[check_fin_r[$clog2(CHECK_CLAIMS)-1:0]], PAGE_OFF_W'(DESC_OFF)})
+  else $error("blr_spad_dma: final descriptor out of claim order");
+
+  final_after_records :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_awvalid && aw_src_r == SRC_FINAL
+      |-> check_rec_beats_r[aw_ctx_r] == check_rec_total_r[aw_ctx_r])
+  else $error("blr_spad_dma: final descriptor before every record of its entry was issued");
+
+  write_in_claimed_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_awvalid |-> check_live_r[aw_ctx_r]
+      && PAGE_W'(o_axi_awaddr[AXI_ADDR_W-1:PAGE_OFF_W] - check_ctx_page_r[aw_ctx_r])
+      < PAGE_W'(ENTRY_PAGES))
+  else $error("blr_spad_dma: write outside the entry of a claimed frame");
+
+  drop_opens_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_claim && o_claim_drop |=> $stable(claim_idx_r) && (check_live_r & ~$past(check_live_r)) == '0)
+  else $error("blr_spad_dma: dropped frame took a ring entry");
 
   aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -216,6 +216,12 @@ module blr_spad_dma_pack
   assert property (@(posedge i_clk) disable iff (!i_rst_n) close_valid_r |-> !burst_full)
   else $error("blr_spad_dma_pack: burst queue overrun");
 
+  burst_in_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      close_valid_r |-> (BEAT_W + 1)'(close_index_r[BEAT_W-1:0]) + (BEAT_W + 1)'(close_len_r)
+      < (BEAT_W + 1)'(MAX_BURST))
+  else $error("blr_spad_dma_pack: burst runs past its 128-byte line");
+
   burst_has_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !burst_empty |-> 32'(data_count) > 32'(o_burst.len))
