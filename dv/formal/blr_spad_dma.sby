@@ -1,0 +1,21 @@
+[options]
+mode bmc
+depth 14
+timeout 170
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D SYNTHESIS --top blr_spad_dma_formal blr_spad_pkg.sv blr_spad_dma_pkg.sv blr_fifo.sv blr_spad_dma_pack.sv blr_spad_dma_formal_wdata.sv blr_spad_dma.sv blr_fifo_props.sv blr_spad_dma_formal.sv
+prep -top blr_spad_dma_formal
+
+[files]
+../../rtl/blr_spad_pkg.sv
+../../rtl/blr_spad_dma_pkg.sv
+../../rtl/blr_fifo.sv
+../../rtl/blr_spad_dma_pack.sv
+../../rtl/blr_spad_dma.sv
+blr_fifo_props.sv
+blr_spad_dma_formal_wdata.sv
+blr_spad_dma_formal.sv
