@@ -7,7 +7,7 @@
 SBY ?= sby
 FORMAL_DIR := $(ROOT)/dv/formal
 FORMAL_RUNS := $(BUILD)/formal
-FORMAL_PROOFS := dma_bounded dma fmt accum fifo dma_pack dma_wdata spad_hist spad_sched
+FORMAL_PROOFS := dma_bounded dma fmt accum fifo dma_pack dma_wdata spad_hist spad_sched spad_ingest spad_dma
 
 .PHONY: formal formal-check
 
