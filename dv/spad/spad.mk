@@ -12,7 +12,7 @@ SPAD_TOP_TESTS := basic every_shift widths peak_edges two_targets saturated_retu
   long_to_short go_clear ring_full bus_error reset_mid_frame reset_mid_chain reset_mid_burst random_init \
   one_channel go_while_clearing long_runs stop_while_waiting random_mix_a random_mix_b random_mix_c \
   ring_wrap ring_full_slow max_shots
-SPAD_PORT_TESTS := port_rows window_edges late_frontend late_at_boundary code_edges strays_idle \
+SPAD_PORT_TESTS := port_rows window_edges frame_end_results late_frontend late_at_boundary code_edges strays_idle \
   registers check_rules commit_races same_cycle go_toggle strays_restart
 SPAD_PERF_TESTS := throughput
 SPAD_FAULT_TESTS := ready_after_valid

@@ -572,3 +572,81 @@ async def test_go_toggle(dut):
     assert following.strobes[0][0] >= frame.window_end, "the new run started before the old frame ended"
     await bench.run_frames(3)
     await finish(bench)
+
+
+# Shots at the end of a frame that answer in the last cycles of their windows
+END_SHOTS = 4
+
+
+@cocotb.test()
+async def test_frame_end_results(dut):
+    bench = await setup(dut, 300000, background_scene)
+    channels = bench.channels
+    first = small_config(channels, steps=[(0, 24), (16, 24)])
+    second = small_config(channels, shot_period=97, range_end=256, bin_shift=2, steps=[(0, 16), (128, 16)])
+    frames_each = 4
+    marked = {}
+
+    def end_answers(shot, strobe):
+        # Answer the last shots with every channel hit, the very last 0, 1 or 2 cycles before its window ends
+        frame = bench.frames[-1]
+        cfg = frame.cfg
+        left = cfg.total_shots - len(frame.strobes)
+        if left >= END_SHOTS:
+            return None
+        cycle, tag, delay, range_end = strobe
+        early = frame.number % 3 if frame.number % frames_each != frames_each - 1 else 0
+        latency = cfg.shot_period - (early if left == 0 else 0)
+        codes = [range_end - ((1 + channel) << cfg.bin_shift) for channel in range(channels)]
+        result = sm.Result(cycle + latency, tag, (1 << channels) - 1, codes)
+        marked.setdefault(frame.number, []).append((result, cycle + latency))
+        return [result]
+
+    bench.frontend.answer_hook = end_answers
+    await bench.start(first)
+    while len(bench.frames) < frames_each:
+        await bench.check_new_entries()
+        await bench.cycles(256)
+    await bench.commit(second)
+    while len(bench.frames) < 2 * frames_each:
+        await bench.check_new_entries()
+        await bench.cycles(256)
+    await finish(bench)
+
+    for frame in bench.frames:
+        assert frame.checked, f"frame {frame.number} has no entry"
+        cfg = frame.cfg
+        want_cfg = first if frame.number < frames_each else second
+        assert cfg == want_cfg, f"frame {frame.number} ran another configuration"
+        ends = marked[frame.number]
+        assert len(ends) == END_SHOTS
+        for result, planned in ends:
+            assert result.cycle == planned, f"frame {frame.number}: result moved from cycle {planned} to {result.cycle}"
+        last = ends[-1][0].cycle
+        following = bench.frames[frame.number + 1].strobes[0][0] if frame.number + 1 < len(bench.frames) else None
+        bench.log.info("frame %d: last result in cycle %d, %d before the end of the last window (cycle %d), %s",
+                       frame.number, last, frame.window_end - last, frame.window_end,
+                       "no frame follows" if following is None else f"next first strobe in cycle {following}")
+
+        # The last shots' photons count in this frame's entry and in no other frame
+        own = bench.frame_results(frame)
+        mine = [result for result, _ in ends]
+        assert all(any(result is seen for seen in own) for result in mine), (
+            f"frame {frame.number}: end results outside its span")
+        if following is not None:
+            later = bench.frame_results(bench.frames[frame.number + 1])
+            assert not any(result is seen for result in mine for seen in later), (
+                f"frame {frame.number}: end results in the span of frame {frame.number + 1}")
+        counts = sm.port_frame(cfg, frame.strobes, own, frame.stray_from, channels)
+        others = [seen for seen in own if all(seen is not result for result in mine)]
+        rest = sm.port_frame(cfg, frame.strobes, others, frame.stray_from, channels)
+        assert counts.accepted == cfg.total_shots and not (counts.missed or counts.late or counts.extra), (
+            summary(counts))
+        assert rest.missed == END_SHOTS
+        for channel in range(channels):
+            gained = [a - b for a, b in zip(counts.hist[channel], rest.hist[channel])]
+            want = [0] * cfg.nb
+            want[cfg.nb - 1 - channel] = END_SHOTS
+            assert gained == want, f"frame {frame.number} channel {channel}: the end shots add {gained}"
+    landed = {marked[frame.number][-1][0].cycle - frame.window_end for frame in bench.frames}
+    assert landed == {0, -1, -2}, f"last results landed {sorted(landed)} cycles from the end of the last window"
