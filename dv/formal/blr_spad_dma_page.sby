@@ -1,0 +1,20 @@
+[options]
+mode prove
+timeout 170
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS -D PROVE_PAGE --top blr_spad_dma_ring_formal blr_spad_pkg.sv blr_spad_dma_pkg.sv blr_spad_dma_ring_fifo.sv blr_spad_dma_ring_pack.sv blr_spad_dma_ring_wdata.sv blr_spad_dma.sv blr_spad_dma_ring_formal.sv
+setundef -anyseq
+prep -top blr_spad_dma_ring_formal
+
+[files]
+../../rtl/blr_spad_pkg.sv
+../../rtl/blr_spad_dma_pkg.sv
+../../rtl/blr_spad_dma.sv
+blr_spad_dma_ring_fifo.sv
+blr_spad_dma_ring_pack.sv
+blr_spad_dma_ring_wdata.sv
+blr_spad_dma_ring_formal.sv
