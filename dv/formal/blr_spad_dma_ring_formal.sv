@@ -601,6 +601,11 @@ module blr_spad_dma_ring_formal
       if (u_dma.state_r == 2'd2) begin
         assert (u_dma.entry_page_nxt == newest_page);
       end
+      if ((u_dma.state_r == 2'd1) || (u_dma.state_r == 2'd2)) begin
+        assert (!u_dma.clear_pend_r && (desc_count_r[u_dma.feed_ctx_r] == '0)
+            && !(u_dma.awvalid_r && (u_dma.aw_src_r == SRC_CLEAR)
+            && (aw_ctx == u_dma.feed_ctx_r)));
+      end
       assert (loaded_r == (started_r && (u_dma.state_r != 2'd1) && (u_dma.state_r != 2'd2)));
       if (loaded_r) begin
         assert (u_dma.entry_page_r == newest_page);
@@ -636,6 +641,12 @@ module blr_spad_dma_ring_formal
           assert (burst_in_area(u_dma.u_rate.u_burst_fifo.mem_r[2'(u_dma.u_rate.u_burst_fifo.rd_ptr_r
               + 2'(j))]));
         end
+      end
+
+      // Burst on the address channel
+      if (u_dma.awvalid_r) begin
+        assert (live_r[aw_ctx] && (PAGE_W'(aw_page - ctx_page) < PAGE_W'(ENTRY_PAGES))
+            && (aw_desc == aw_desc_addr));
       end
 
       // Header slots

@@ -1,0 +1,21 @@
+[options]
+mode prove
+depth 1
+timeout 170
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -D PROVE_ENTRY -D PROVE_HELPERS --top blr_spad_dma_ring_formal blr_spad_pkg.sv blr_spad_dma_pkg.sv blr_spad_dma_ring_fifo.sv blr_spad_dma_ring_pack.sv blr_spad_dma_ring_wdata.sv blr_spad_dma.sv blr_spad_dma_ring_formal.sv
+setundef -anyseq
+prep -top blr_spad_dma_ring_formal
+
+[files]
+../../rtl/blr_spad_pkg.sv
+../../rtl/blr_spad_dma_pkg.sv
+../../rtl/blr_spad_dma.sv
+blr_spad_dma_ring_fifo.sv
+blr_spad_dma_ring_pack.sv
+blr_spad_dma_ring_wdata.sv
+blr_spad_dma_ring_formal.sv
