@@ -1,6 +1,7 @@
 # Bichir-LRP
 
-Release 1.0.
+Release 1.1, which holds Bichir-LRP and its first companion block, the SPAD
+histogram processor.
 
 Bichir-LRP is an eight-beam ranging processor for coded continuous-wave
 laser-diode lidar. It drives eight emitter bits with a maximal-length code of
@@ -9,8 +10,8 @@ reference flow), accumulates every beam over many code periods and computes
 the exact circular correlation with a fast M-sequence transform. It then
 removes the background, applies range correction, lists up to four echoes per
 beam and writes every frame into a descriptor ring over AXI4. Firmware drives
-it over AXI4-Lite. The repository also holds its first companion block, the
-SPAD histogram processor, described in its own section below.
+it over AXI4-Lite. The SPAD histogram processor is described in its own
+section below.
 
 ```
  ADC x8 --> blr_ingest --> blr_accum <--> banks: 2 sets x 8 beams x 8 lanes <--> blr_fmt
@@ -62,15 +63,15 @@ described in `dv/tests/README.rst`.
 make lint           # Verilator -Wall and slang on every build
 make elab           # synthesis lint: no latch, loop, undriven or multiply driven net
 make -j8 test       # reference model self-tests, unit and top-level tests, then a summary
-make -j8 coverage   # the same tests under Verilator: line, branch and cover-point coverage
-make -j8 formal     # SymbiYosys proofs of ownership, ordering and the DMA
+make -j8 coverage   # the tests under Verilator: line, branch and cover-point coverage of each block
+make -j8 formal     # SymbiYosys proofs of ownership, ordering, the result port and the DMAs
 make mutants        # planted one-line faults against the tests
 make test-sweep-long  # top-level runs of a million cycles and more, outside CI
 make synth          # full-size synthesis for ASAP7 at the slow corner, 450 MHz
 make synth-m10      # synthesis of the reduced build that layout runs (M_MAX = 10)
 make synth-spad     # full-size synthesis of the SPAD histogram processor, 16 channels
-make pnr            # layout at M_MAX = 10 with its sign-off figures and equivalence check
-make gate-test      # full-size netlist: reset from unknown state and one top-level test
+make pnr            # layout of both blocks at reduced size, sign-off figures and equivalence check
+make gate-test      # full-size netlists of both blocks: reset from unknown state and one top-level test
 ```
 
 The tests use cocotb 2.1 with cocotbext-axi, galois and NumPy
@@ -84,8 +85,10 @@ names the tool and version for every step.
 `make pnr` synthesizes the block with `M_MAX = 10`, places and routes it on
 ASAP7 with the stock OpenROAD flow from `syn/config.mk` and
 `syn/blr_top.sdc`, prints the sign-off figures (`syn/pnr_report.py`) and
-proves the routed netlist equal to its RTL. The full block has about 153,000
-cells, more than the 40,000 up to which a block is laid out whole, so the
+proves the routed netlist equal to its RTL. It then does the same for the SPAD
+histogram processor with `NUM_CHANNELS = 4` from `syn/spad_config.mk` and
+`syn/blr_spad_top.sdc` (its section below), and fails if either block fails.
+The full Bichir-LRP block has about 163,000 cells, more than the 40,000 up to which a block is laid out whole, so the
 layout runs at the reduced size. That build keeps every unit and the top-level
 wiring, and only the bank lanes shrink with `M_MAX` (256 register files of 64
 x 64 instead of 1,024). The full size is synthesized and timed by `make
@@ -99,12 +102,13 @@ reset is left untimed until placement has buffered its net, and is timed
 like any data input from the clock tree on. Hold carries a smaller clock
 uncertainty than setup, for the reason given in the SDC.
 
-`make gate-test` synthesizes the full block and runs its netlist on the
+`make gate-test` synthesizes each full block and runs its netlist on the
 simulator from unknown state. One test holds the reset and checks that every
-ready and valid, `o_emit` and `o_irq` are known and low in reset and known
-after it, with the platform's cell models. The top-level test
-`test_single_echo` then runs on the same netlist with the project's own
-flip-flop models (`dv/gate`), because the kit's make it far too slow.
+ready and valid, the emitter or shot outputs and `o_irq` are known and low in
+reset and known after it, with the platform's cell models. A top-level test
+then runs on the same netlist with the project's own flip-flop models
+(`dv/gate`), because the kit's make it far too slow: `test_single_echo` for
+Bichir-LRP and `test_bins_before_gate` at 16 channels for the SPAD block.
 
 ## Measured results
 
@@ -115,21 +119,21 @@ The tests ran on the simulator with the design's assertions enabled.
 | --- | --- | --- |
 | Tests | 107 passed, 0 failed in 88 runs of Bichir-LRP, out of 183 passed with the SPAD runs (model self-tests separately: 31 passed) | `make test` |
 | Line and branch coverage of Bichir-LRP's `rtl/`, merged over the shipped builds | 99.4 % of lines (2,575 of 2,590), 99.1 % of branches (921 of 929), 58 of 58 cover points hit, 100 tests passed under Verilator | `make coverage` |
-| Formal proofs | 7 runs pass: 6 unbounded (PDR or k-induction of length 3), the DMA packer FIFO bounded at depth 20, about 1 minute in all | `make formal` |
-| Planted faults | 30 rows (one redrawn because its line is gone), 28 killed, 2 proven equivalent, none waived | `make mutants` |
-| Throughput target: m = 12, D = 1, 16 periods, AWREADY and WREADY low 30 %, responses up to 256 cycles late | 3 frames, no drop, no overrun, chain 60,033 to 60,086 cycles per 65,520-cycle frame (margin at least 8.3 %) | `make test` (`perf-target_rate`) |
-| Window of all 4,095 lags at m = 12 | margin at least 3,766 cycles (5.7 %), no overrun | `make test` (`perf-full_window`) |
-| Smallest accepted frame with the widest window, m = 7 to 11 | no overrun, margin 41.5 % (m = 7) down to 11.3 % (m = 10) | `make test` (`perf-min_frame_m7` to `_m11`) |
+| Formal proofs | 7 runs of Bichir-LRP pass: 6 unbounded (PDR or k-induction of length 3), the DMA packer FIFO bounded at depth 20 | `make formal` |
+| Planted faults | 30 rows, 28 killed, 2 proven equivalent, none waived. Rows whose lines are gone or that did not build are kept with their reasons in `dv/mutants/removed.tsv`, and their replacements were drawn by `dv/mutants/draw.sh`, three of them onto the shared modules and the retimed ingest | `make mutants` |
+| Throughput target: m = 12, D = 1, 16 periods, AWREADY and WREADY low 30 %, responses up to 256 cycles late | 3 frames, no drop, no overrun, chain 59,910 to 60,047 cycles per 65,520-cycle frame (margin at least 8.4 %) | `make test` (`perf-target_rate`) |
+| Window of all 4,095 lags at m = 12 | margin at least 3,764 cycles (5.7 %), no overrun | `make test` (`perf-full_window`) |
+| Smallest accepted frame with the widest window, m = 7 to 11 | no overrun, margin 41.3 % (m = 7) down to 11.3 % (m = 10) | `make test` (`perf-min_frame_m7` to `_m11`) |
 | Write channel with every response 256 cycles late | one beat per cycle through each profile stream, 0.83 beats per cycle over a whole entry | `make test` (`perf-bus_utilization`) |
 | A gap in ADC valid at m = 12, target 3,000 cycles away | the frame is discarded and counted 72 cycles after its windows close, and the next frames land at lag 3,000 | `make test` (`time-dr11_target`) |
 | Transform of one beam | `m x 2^m / 8 + 5` cycles (117 at m = 7, 6,149 at m = 12) | `make test` (`fmt-degrees`) |
 | Profiles | bit-exact to the model, within 0.5 output LSB of float64 | every record of `make test` |
 | Echo position | within 1/64 bin of the float64 parabola, 1-LSB echo listed beside a 2,000-LSB echo | `make test` (`corner-echo_cases`) |
-| Synthesis, ASAP7 slow corner, 450 MHz, full size | 152,582 cells, 256,461 um2, 1,024 register-file macros, no latch | `make synth` |
-| Worst setup slack, full size | +5.0 ps by the synthesis estimate with clock tree and port buffers (transform low-half sum), -73.8 ps against the ideal clock before repair (range-correction product, `d2_1_r` to `part_2_r`); no path into the register files among the 10 worst | `make synth` |
-| Synthesis of the layout build, `M_MAX` = 10 | 128,871 cells, 77,482 um2, 256 register-file macros, no latch; worst setup slack +101.1 ps by the estimate, -145.3 ps against the ideal clock before repair (register unit, `u_port.w_full_r` to `clip_r`) | `make synth-m10` |
-| Layout, `M_MAX` = 10 | die 198,510 um2, 189,576 cells, 256 macros, every net routed, no router DRC violation | `make pnr` |
-| Worst slack on extracted wiring, `M_MAX` = 10 | WC: setup +245.5 ps, hold +36.2 ps. BC: setup +627.0 ps, hold +11.7 ps | `make pnr` |
+| Synthesis, ASAP7 slow corner, 450 MHz, full size | 163,039 cells, 257,744 um2, 1,024 register-file macros, no latch | `make synth` |
+| Worst setup slack, full size | +55.2 ps against the ideal clock before repair (DMA header register, `u_dma.state_r` to `u_wdata.hdr_r`), no path among the 10 worst that misses; +22.1 ps by the synthesis estimate with clock tree and port buffers (reset to `o_irq`) | `make synth` |
+| Synthesis of the layout build, `M_MAX` = 10 | 136,288 cells, 78,635 um2, 256 register-file macros, no latch; worst setup slack +153.7 ps against the ideal clock before repair (range-correction half products), +14.2 ps by the estimate (transform low-half sum) | `make synth-m10` |
+| Layout, `M_MAX` = 10 | die 201,404 um2, 200,263 cells, 256 macros, 214,909 signal nets, every net routed, no router DRC violation, minimum and maximum delays on all 361 port bits | `make pnr` |
+| Worst slack on extracted wiring, `M_MAX` = 10 | WC: setup +108.8 ps, hold +25.6 ps. BC: setup +602.1 ps, hold +10.3 ps | `make pnr` |
 | Routed netlist against its RTL | equal | `make pnr` |
 | Full-size netlist from unknown state | every ready, valid, `o_emit` and `o_irq` known after reset, `test_single_echo` passes | `make gate-test` |
 
@@ -145,8 +149,9 @@ shots with stepped gate delays, histograms the first-photon codes of up to 16
 channels over a frame of shots, corrects them exactly for the gate schedule
 and for pile-up, lists up to four echoes per channel and writes histograms,
 rates and echo lists into a descriptor ring over AXI4. It has its own top
-level, `blr_spad_top`, and shares only the FIFO and the house conventions
-with Bichir-LRP.
+level, `blr_spad_top`, and shares the FIFO, the AXI4-Lite port, the run
+control, the register package and the DMA's write-data beat sequencer with
+Bichir-LRP.
 
 ```
  result --> blr_spad_ingest --> blr_spad_hist <--> blr_spad_banks: 2 sets x (16 channels + exposure)
@@ -181,38 +186,37 @@ with Bichir-LRP.
 The specification is `doc/spad_interface.rst`, the unit contracts are in
 `doc/spad_design.rst`, and `doc/spad_design_review.rst` lists the faults found
 in the plan and the specification with the tests that cover them. Software
-finds the registers and the record layout in `sw/blr_spad_regs.h`. `make lint
-elab test` cover both blocks, and `make synth-spad` synthesizes the SPAD block
-at full size. Coverage, formal proofs and layout of this block are not run
-yet.
+finds the registers and the record layout in `sw/blr_spad_regs.h`. Every
+make target above covers both blocks, and `make synth-spad` synthesizes the
+SPAD block at full size. Its full size (about 108,000 cells) is above the
+40,000 cells up to which a block is laid out whole, so `make pnr` lays it out
+with four channels. That build keeps every unit, and only the channel banks
+and the per-channel counters shrink (10 RAM macros of 2,048 x 39 instead of
+34). `make coverage` runs ten SPAD tests under Verilator on builds of 16, 4
+and 1 channels, the fewest that reach every SPAD cover point
+(`dv/spad/README.rst`), and reports the SPAD RTL (`rtl/blr_spad_*` and
+`rtl/blr_ram_1p.sv`) on its own line. The files that both blocks share are
+counted with Bichir-LRP.
 
 | Result | Figure | Measured by |
 | --- | --- | --- |
 | Tests | 46 top-level runs and 3 runs of the rate unit's testbench (30 tests) passed, 0 failed; model self-tests 25 passed | `make test` (`spad-` runs) |
 | Throughput target: 16 channels, 4,096 bins, every channel hit in every shot, RAW set, SHOT_PERIOD 600, S = 144, AWREADY and WREADY low 30 %, responses up to 256 cycles late | 4 frames, no lost result, no wait, no drop, chain 70,516 to 70,577 cycles per 86,400-cycle frame (margin at least 15,823 cycles, 18.3 %) | `make test` (`spad-throughput`) |
 | Records | every descriptor, header, raw histogram and rate bit-exact to the model, rates within 0.5 LSB of float64, echo positions within 1/64 bin of the float64 parabola | every record of the `spad-` runs |
-| Synthesis, ASAP7 slow corner, 450 MHz, 16 channels | 108,917 cells, 130,442 um2, 34 RAM macros of 2,048 x 39, no latch | `make synth-spad` |
-| Worst setup slack, 16 channels | +139.2 ps against the ideal clock before repair (detector width scaling), +25.6 ps by the synthesis estimate with clock tree and port buffers | `make synth-spad` |
-| Planted faults | 30 rows (two redrawn because they did not build), 25 killed, 4 proven equivalent, 1 waived (m58, which only delays a beat while the memory bus is stalled) | `make mutants` |
+| Synthesis, ASAP7 slow corner, 450 MHz, 16 channels | 108,124 cells, 130,463 um2, 34 RAM macros of 2,048 x 39, no latch | `make synth-spad` |
+| Worst setup slack, 16 channels | +152.2 ps against the ideal clock before repair (result-port counters), +151.6 ps by the synthesis estimate with clock tree and port buffers | `make synth-spad` |
+| Formal proofs | 7 runs pass: set ownership of the histogram unit and banks (PDR, 2 channels), scheduler windows, boundaries and claims (k-induction of length 4), result port (k-induction of length 6, 1 channel), DMA ring order and final after every response (k-induction of length 3), DMA entries of live frames and drops (1-induction), DMA bursts within 4 KiB (PDR), and the DMA with its real packers bounded at depth 14 | `make formal` |
+| Synthesis of the layout build, 4 channels | 99,168 cells, 48,514 um2, 10 RAM macros, no latch; +192.2 ps against the ideal clock before repair, +1.2 ps by the estimate (reset to the register port's ready) | `make pnr` |
+| Layout, 4 channels | die 123,516 um2, 106,456 cells, 10 macros, 109,140 signal nets, every net routed, no router DRC violation, minimum and maximum delays on all 343 port bits | `make pnr` |
+| Worst slack on extracted wiring, 4 channels | WC: setup +346.6 ps, hold +39.9 ps. BC: setup +663.8 ps, hold +12.0 ps | `make pnr` |
+| Routed netlist against its RTL, 4 channels | equal, with the 10 RAM macros compared at their pins | `make pnr` |
+| Full-size netlist from unknown state, 16 channels | `o_shot`, every ready and valid and `o_irq` known and low in reset and known after it, `test_bins_before_gate` passes with every channel bit-exact to the model | `make gate-test` |
+| Planted faults | 30 rows (two redrawn because they did not build, one redrawn onto the shared run control), 25 killed, 4 proven equivalent, 1 waived (m58, which only delays a beat while the memory bus is stalled) | `make mutants` |
 
 ## Known issues
 
 Each item below is a known limit of this release.
 
-- The full-size build misses the ideal clock before repair by 73.8 ps on the
-  range-correction product of post-processing
-  (`u_post.u_out.g_rcorr.u_mul.d2_1_r` to `part_2_r`, a 16 x 8 digit
-  product, which the bank select had hidden), and by up to 52.3 ps on the
-  ingest delay lines (`write_addr_r` to the line read registers) and clip
-  counters (`make synth`). No path into the register files is among the 10
-  worst, because every beam bank has its own registered copy of its set's
-  owner and the read addresses are steered without set compares. The reduced
-  build misses the ideal clock before repair by 145.3 ps on a counter of the
-  register unit
-  (`u_csr.u_port.w_full_r` to `clip_r`, `make synth-m10`). Both meet by the synthesis
-  estimate with buffering (+5.0 ps at full size, +101.1 ps reduced), and the
-  layout build meets on extracted wiring (`make pnr`), but the full size is
-  not laid out.
 - A diagnostic frame needs about `8 x min(4096, frame)` cycles to write, so
   shorter diagnostic frames are followed by overruns, as the specification
   states.
@@ -235,16 +239,13 @@ Each item below is a known limit of this release.
 
 The SPAD histogram processor has these known limits:
 
-- Its line and branch coverage, formal proofs, layout and netlist tests are
-  not run yet. `make coverage`, `make formal`, `make pnr` and `make
-  gate-test` cover Bichir-LRP only. Its full size (about 109,000 cells) is
-  above the 40,000 cells up to which a block is laid out whole, so its layout
-  will run with fewer channels.
 - Under background the listed peak of a return can lie anywhere on the
   return's plateau of equal sums, up to `(W - 1) / 2` bins from the return,
   and an edge peak is placed at the center of its run with the same bound.
   The position is exact to the parabola of the specification, not to the
-  return.
+  return. With the detection width set to the return's width in bins, as the
+  specification advises, the sums have one peak and the first echo lies
+  within one bin of the return (`spad-matched_width`).
 - A run of equal sums longer than 32 positions (a flat return wider than
   about `32 + W` bins with no background) is not listed.
 - The shot tag is four bits, so a front end exactly 16 shots late (or a
@@ -252,14 +253,18 @@ The SPAD histogram processor has these known limits:
 - Each frame's raw stream stalls for about 80 cycles at its start while the
   first descriptor's response is awaited with responses 256 cycles late. The
   chain keeps a margin of 15,823 cycles at the throughput target.
-- The background-rate target is checked on the rate pooled over each delay
-  step within 4 standard deviations, and on each bin by a binomial tail
-  probability above `10^-7`, instead of 4 standard deviations on every bin,
-  which a thousand thinly armed bins fail by chance (`spad-thesis_uniform`,
-  `spad-thesis_background`, `spad-thesis_detection`). The sparse-step scene
-  of the design review runs with its shot counts multiplied by 8, because with
-  the counts 1, 3, ... 15 no bin near 2,000 has enough armed shots for any
-  target to pass ECHO_K 6 (`spad-sparse_steps`).
 - The cycle in which a frame claims its ring entry is not visible at the
   ports, so the outcome of a RING_RD write in that cycle is specified but not
   tested.
+- The unbounded DMA proofs run on a cut design: one channel, at most 4 bursts
+  outstanding, ring addresses below 32 KiB, and the record packers and the
+  write-data channel replaced by stand-ins that keep only their handshakes.
+  That a final descriptor follows every beat of its records is proved with the
+  real packers only to a depth of 14 cycles (`spad_dma`), in which only the
+  first frame completes. The packers' rule that a burst stays within one
+  128-byte line, the write-data channel and error responses are checked in
+  simulation only.
+- The ownership proof treats the bank RAM contents as free values, so it
+  proves which side reaches each RAM and when, not the counts, which the
+  model checks in simulation. The scheduler proof covers windows, boundaries,
+  waits and claims, not the gate delay of each shot from the step table.
