@@ -196,8 +196,10 @@ include dv/spad/unit/rate/rate.mk
 
 # The SPAD histogram processor's runs join every test run
 SPAD_UNIT_RUNS := spad-unit-rate spad-unit-rate-banks spad-unit-rate-one
-# The throughput run is the longest of all, so it starts first
-RUN_NAMES := spad-throughput $(RUN_NAMES) $(SPAD_UNIT_RUNS) $(filter-out spad-throughput,$(SPAD_RUN_NAMES))
+# The long SPAD runs start first, because max_shots alone takes about as long
+# as all the other runs on eight jobs
+SPAD_FIRST_RUNS := $(addprefix spad-,$(SPAD_LONG_TESTS))
+RUN_NAMES := $(SPAD_FIRST_RUNS) $(RUN_NAMES) $(SPAD_UNIT_RUNS) $(filter-out $(SPAD_FIRST_RUNS),$(SPAD_RUN_NAMES))
 
 include dv/cov/coverage.mk
 
