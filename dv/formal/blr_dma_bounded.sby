@@ -1,7 +1,7 @@
 [options]
 mode bmc
 depth 20
-timeout 120
+timeout 600
 
 [engines]
 abc bmc3

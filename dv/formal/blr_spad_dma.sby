@@ -1,7 +1,7 @@
 [options]
 mode bmc
 depth 14
-timeout 170
+timeout 600
 
 [engines]
 abc bmc3

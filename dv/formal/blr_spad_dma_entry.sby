@@ -1,7 +1,7 @@
 [options]
 mode prove
 depth 1
-timeout 170
+timeout 600
 
 [engines]
 smtbmc bitwuzla

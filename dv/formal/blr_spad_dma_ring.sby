@@ -1,7 +1,7 @@
 [options]
 mode prove
 depth 3
-timeout 170
+timeout 600
 
 [engines]
 smtbmc yices

@@ -117,8 +117,8 @@ The tests ran on the simulator with the design's assertions enabled.
 
 | Result | Figure | Measured by |
 | --- | --- | --- |
-| Tests | 107 passed, 0 failed in 88 runs of Bichir-LRP, out of 183 passed with the SPAD runs (model self-tests separately: 31 passed) | `make test` |
-| Line and branch coverage of Bichir-LRP's `rtl/`, merged over the shipped builds | 99.4 % of lines (2,575 of 2,590), 99.1 % of branches (921 of 929), 58 of 58 cover points hit, 100 tests passed under Verilator | `make coverage` |
+| Tests | 107 passed, 0 failed in 88 runs of Bichir-LRP, out of 186 passed with the SPAD runs (model self-tests separately: 31 passed) | `make test` |
+| Line and branch coverage of Bichir-LRP's RTL and the shared modules (33 files), merged over the shipped builds | 99.4 % of lines (2,600 of 2,615), 99.0 % of branches (945 of 955), 58 of 58 cover points hit, 110 tests of both blocks passed under Verilator | `make coverage` |
 | Formal proofs | 7 runs of Bichir-LRP pass: 6 unbounded (PDR or k-induction of length 3), the DMA packer FIFO bounded at depth 20 | `make formal` |
 | Planted faults | 30 rows, 28 killed, 2 proven equivalent, none waived. Rows whose lines are gone or that did not build are kept with their reasons in `dv/mutants/removed.tsv`, and their replacements were drawn by `dv/mutants/draw.sh`, three of them onto the shared modules and the retimed ingest | `make mutants` |
 | Throughput target: m = 12, D = 1, 16 periods, AWREADY and WREADY low 30 %, responses up to 256 cycles late | 3 frames, no drop, no overrun, chain 59,910 to 60,047 cycles per 65,520-cycle frame (margin at least 8.4 %) | `make test` (`perf-target_rate`) |
@@ -200,7 +200,8 @@ counted with Bichir-LRP.
 
 | Result | Figure | Measured by |
 | --- | --- | --- |
-| Tests | 46 top-level runs and 3 runs of the rate unit's testbench (30 tests) passed, 0 failed; model self-tests 25 passed | `make test` (`spad-` runs) |
+| Tests | 49 top-level runs and 3 runs of the rate unit's testbench (30 tests) passed, 0 failed; model self-tests 25 passed | `make test` (`spad-` runs) |
+| Line and branch coverage of the SPAD RTL (25 files), merged over 16, 4 and 1 channels | 100.0 % of lines (2,037 of 2,037), 99.4 % of branches (695 of 699), 32 of 32 cover points hit, in 10 runs under Verilator | `make coverage` |
 | Throughput target: 16 channels, 4,096 bins, every channel hit in every shot, RAW set, SHOT_PERIOD 600, S = 144, AWREADY and WREADY low 30 %, responses up to 256 cycles late | 4 frames, no lost result, no wait, no drop, chain 70,516 to 70,577 cycles per 86,400-cycle frame (margin at least 15,823 cycles, 18.3 %) | `make test` (`spad-throughput`) |
 | Records | every descriptor, header, raw histogram and rate bit-exact to the model, rates within 0.5 LSB of float64, echo positions within 1/64 bin of the float64 parabola | every record of the `spad-` runs |
 | Synthesis, ASAP7 slow corner, 450 MHz, 16 channels | 108,124 cells, 130,463 um2, 34 RAM macros of 2,048 x 39, no latch | `make synth-spad` |
