@@ -17,6 +17,7 @@ out=$root/build/mutants
 jobs=$(nproc)
 force_test=
 assert_pattern='^ERROR: .*\.sv:[0-9]+:|ProcAssertFail|[Aa]ssertion.*[Ff]ail'
+failed_pattern='cocotb\.regression +[A-Za-z0-9_.]+ failed'
 limit=300
 record=0
 ids=()
@@ -135,10 +136,11 @@ judge() {
 }
 
 # Run one test in a run folder through the top Makefile. A failed design
-# assertion already decides the run, so the simulator is stopped at the first
-# one instead of running the test to its end.
+# assertion or a failed test case already decides the run, so the simulator is
+# stopped at the first one instead of running the test to its end. A baseline
+# run stops only at a failed design assertion, so its verdict covers every case.
 run_test() {
-  local dir=$1 test=$2
+  local dir=$1 test=$2 stop=$3
   local tb=$dir/dv/tb/blr_tb.f
   [[ -f $tb ]] || tb=$dir/dv/tb/tb.f
   local -a args=(ROOT="$dir" BUILD="$dir/build" TOP_TB_F="$tb")
@@ -149,7 +151,7 @@ run_test() {
     make -C "$root" --no-print-directory "${args[@]}" "$run/status" >"$dir/make.log" 2>&1 &
   local pid=$! rc=0
   while kill -0 "$pid" 2>/dev/null; do
-    if grep -m 1 -E "$assert_pattern" "$run/sim.log" >"$dir/assertion.log" 2>/dev/null; then
+    if grep -m 1 -E "$stop" "$run/sim.log" >"$dir/assertion.log" 2>/dev/null; then
       kill -TERM "$pid" 2>/dev/null || true
       wait "$pid" || true
       echo fail
@@ -180,7 +182,7 @@ one() {
     local dir=$out/base/$test
     make_copy "$dir"
     echo "run: baseline $test started"
-    verdict=$(run_test "$dir" "$test")
+    verdict=$(run_test "$dir" "$test" "$assert_pattern")
     echo "$verdict" >"$dir/verdict"
     echo $(($(date +%s) - start)) >"$dir/seconds"
     echo "run: baseline $test $verdict after $(($(date +%s) - start)) s"
@@ -195,7 +197,7 @@ one() {
     verdict="not built"
   else
     echo "run: $job on $test started ($(cat "$dir/apply.log"))"
-    verdict=$(run_test "$dir" "$test")
+    verdict=$(run_test "$dir" "$test" "$assert_pattern|$failed_pattern")
   fi
   echo "$test	$verdict	$(($(date +%s) - start))" >"$dir/verdict"
   echo "run: $job $verdict by $test after $(($(date +%s) - start)) s"
@@ -240,7 +242,7 @@ job_list() {
 echo "run: ${#run_ids[@]} mutants and ${#tests[@]} baseline tests on $jobs jobs, limit $limit s each"
 start=$(date +%s)
 export -f one make_copy apply_row build_check judge run_test field row_test
-export root table out limit force_test assert_pattern
+export root table out limit force_test assert_pattern failed_pattern
 job_list | sort -k1,1nr -s | awk '{print $2}' |
   xargs -P "$jobs" -I{} bash -c 'one "$1"' _ {} || true
 elapsed=$(($(date +%s) - start))
