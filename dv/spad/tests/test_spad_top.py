@@ -41,22 +41,41 @@ def describe(cfg):
             f"NB {cfg.nb}, W {cfg.width}, steps {cfg.used_steps[:4]}{'...' if cfg.steps > 4 else ''}")
 
 
+def basic_targets(channels):
+    """Target bin of every channel, spread over bins 12 to 42 ahead of the background window at bin 50."""
+    spacing = min(8, 32 // channels)
+    return {channel: 12 + spacing * channel for channel in range(channels)}
+
+
 @cocotb.test()
 async def test_basic(dut):
-    bench = await setup(dut, 200000, target_scene(per_code_rate(0.005), {c: [(20 + 8 * c, 2, 1.0)] for c in range(16)}))
+    def scene(channels):
+        targets = {channel: [(at, 2, 1.0)] for channel, at in basic_targets(channels).items()}
+        return target_scene(per_code_rate(0.005), targets)(channels)
+
+    bench = await setup(dut, 200000, scene)
+    targets = basic_targets(bench.channels)
     await bench.write(sm.IRQ_ENABLE, sm.IRQ_FRAME)
     cfg = small_config(bench.channels, bg_lo=50)
+    assert max(targets.values()) + 1 < cfg.bg_lo, f"targets {targets} reach the background window"
     await bench.start(cfg)
     await next_frame_start(bench)
     status = await bench.read(sm.STATUS)
     assert status & sm.ST_BUSY and status & sm.ST_RUNNING, f"STATUS {status:#x} while running"
     done = await bench.run_frames(3)
+
+    # Check the counts and every channel's first echo against its target
+    tolerance = (cfg.width - 1) / 2.0 + 1
     for frame, used, products, counts in done:
-        assert counts.accepted == cfg.total_shots and counts.missed == 0
+        assert counts.accepted == cfg.total_shots and counts.missed == 0, (
+            f"frame {frame.number}: {counts.accepted} accepted, {counts.missed} missed of {cfg.total_shots}")
+        assert len(products) == bench.channels, f"frame {frame.number}: {len(products)} channels in the record"
         for chan in products:
-            want = 20 + 8 * chan.channel
-            assert chan.echoes and abs(chan.echoes[0][0] / 64 - want - 1.5) <= 2, (
-                f"frame {frame.number} channel {chan.channel}: echoes {chan.echoes}, target at {want}")
+            center = targets[chan.channel] + 0.5
+            assert chan.echoes and abs(chan.echoes[0][0] / 64 - center) <= tolerance, (
+                f"frame {frame.number} channel {chan.channel}: echoes {chan.echoes}, target centered on {center}")
+        bench.log.info("frame %d first echoes %s", frame.number,
+                       [round(chan.echoes[0][0] / 64, 2) for chan in products])
     assert bench.irq_rises, "o_irq never rose with FRAME enabled"
     assert (await bench.read(sm.IRQ_STATUS)) & sm.IRQ_FRAME
     await finish(bench)
