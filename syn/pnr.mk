@@ -159,16 +159,17 @@ $(GATE_RUNS)/gate-single_echo/status:
 	$(call run_group,$(GATE_RUNS)/gate-single_echo,blr_tb_gate,test_top,$(GATE_FAST_F),$(PY_PATH),test_top\.test_single_echo$$,$(GATE_SIM_ARGS))
 
 # SPAD histogram processor netlist tests, at full size on the RAM models: the
-# reset check with the kit's cell models, and the top-level test
-# test_bins_before_gate with the project's own flip-flop models. That test
-# checks the records of every channel against the model, whereas test_basic
-# places targets that only the first four channels can see.
+# reset check with the kit's cell models, and the top-level tests test_basic
+# and test_bins_before_gate with the project's own flip-flop models. test_basic
+# places a target ahead of the background window on every channel and checks
+# each channel's first echo, and test_bins_before_gate checks the bins below
+# the lowest gate.
 SPAD_GATE_DIR := $(BUILD)/gate_spad
 SPAD_GATE_SYNTH := $(SPAD_GATE_DIR)/synth
 SPAD_GATE_RUNS := $(SPAD_GATE_DIR)/runs
 SPAD_GATE_F := $(SPAD_GATE_DIR)/gate.f
 SPAD_GATE_FAST_F := $(SPAD_GATE_DIR)/gate_fast.f
-SPAD_GATE_RUN_NAMES := gate-spad-reset gate-spad-bins_before_gate
+SPAD_GATE_RUN_NAMES := gate-spad-reset gate-spad-basic gate-spad-bins_before_gate
 
 .PHONY: gate-test-spad gate-spad-synth gate-spad-summary
 
@@ -198,6 +199,9 @@ gate-spad-summary:
 
 $(SPAD_GATE_RUNS)/gate-spad-reset/status:
 	$(call run_group,$(SPAD_GATE_RUNS)/gate-spad-reset,blr_spad_tb_gate,test_gate_spad_reset,$(SPAD_GATE_F),$(PY_PATH):$(DV)/gate,.,$(GATE_SIM_ARGS))
+
+$(SPAD_GATE_RUNS)/gate-spad-basic/status:
+	$(call run_group,$(SPAD_GATE_RUNS)/gate-spad-basic,blr_spad_tb_gate,test_spad_top,$(SPAD_GATE_FAST_F),$(SPAD_PY_PATH),test_spad_top\.test_basic$$,$(GATE_SIM_ARGS))
 
 $(SPAD_GATE_RUNS)/gate-spad-bins_before_gate/status:
 	$(call run_group,$(SPAD_GATE_RUNS)/gate-spad-bins_before_gate,blr_spad_tb_gate,test_spad_top,$(SPAD_GATE_FAST_F),$(SPAD_PY_PATH),test_spad_top\.test_bins_before_gate$$,$(GATE_SIM_ARGS))
