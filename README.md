@@ -108,7 +108,8 @@ ready and valid, the emitter or shot outputs and `o_irq` are known and low in
 reset and known after it, with the platform's cell models. A top-level test
 then runs on the same netlist with the project's own flip-flop models
 (`dv/gate`), because the kit's make it far too slow: `test_single_echo` for
-Bichir-LRP and `test_bins_before_gate` at 16 channels for the SPAD block.
+Bichir-LRP, and `test_basic` and `test_bins_before_gate` at 16 channels for the
+SPAD block.
 
 ## Measured results
 
@@ -216,7 +217,7 @@ counted with Bichir-LRP.
 | Layout, 4 channels | die 123,516 um2, 106,456 cells, 10 macros, 109,140 signal nets, every net routed, no router DRC violation, minimum and maximum delays on all 343 port bits | `make pnr` |
 | Worst slack on extracted wiring, 4 channels | WC: setup +346.6 ps, hold +39.9 ps. BC: setup +663.8 ps, hold +12.0 ps | `make pnr` |
 | Routed netlist against its RTL, 4 channels | equal, with the 10 RAM macros compared at their pins | `make pnr` |
-| Full-size netlist from unknown state, 16 channels | `o_shot`, every ready and valid and `o_irq` known and low in reset and known after it, `test_bins_before_gate` passes with every channel bit-exact to the model | `make gate-test` |
+| Full-size netlist from unknown state, 16 channels | `o_shot`, every ready and valid and `o_irq` known and low in reset and known after it, `test_basic` (a target on every channel) and `test_bins_before_gate` pass with every channel bit-exact to the model | `make gate-test` |
 | Planted faults | 30 rows (two redrawn because they did not build, one redrawn onto the shared run control), 25 killed, 4 proven equivalent, 1 waived (m58, which only delays a beat while the memory bus is stalled) | `make mutants` |
 
 ## Known issues
