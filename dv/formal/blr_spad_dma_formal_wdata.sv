@@ -1,9 +1,11 @@
-// SPAD DMA write-data channel for proofs
+// SPAD DMA write-data channel cut to its handshakes
 
-// Stands in for the write-data channel in the DMA proof. It takes every
-// command, ends a burst at every handshake, and pops no beat and frees no
-// header slot, which the bounded depth never needs. The proof therefore says
-// nothing of the W channel.
+// Stands in for the write-data channel in the SPAD DMA proofs. It refuses
+// commands at free times, and finishes header commands in issue order at free
+// times, each freeing its slot. It pops no beat, which the bounded runs never
+// need, and offers a one-beat burst whenever out of reset, so WLAST handshakes
+// come whenever WREADY is high. The proofs say nothing of the W channel or of
+// write data.
 module blr_spad_dma_wdata
   import blr_spad_pkg::*;
   import blr_spad_dma_pkg::*;
@@ -43,11 +45,33 @@ module blr_spad_dma_wdata
     // verilator lint_on UNUSEDSIGNAL
 );
 
-  assign o_cmd_full = 1'b0;
+  (* anyseq *) logic full_free;
+  (* anyseq *) logic done_free;
+
+  logic [SLOT_W:0] hdr_owed_r;
+  logic [SLOT_W-1:0] done_slot_r;
+  logic hdr_push;
+
+  assign hdr_push = i_cmd_push && (i_cmd.src == SRC_HDR);
+  assign o_hdr_done = done_free && (hdr_owed_r != '0);
+  assign o_hdr_done_slot = done_slot_r;
+
+  // Count header commands not yet sent
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_owed_r  <= '0;
+      done_slot_r <= '0;
+    end else begin
+      hdr_owed_r <= hdr_owed_r + (SLOT_W + 1)'(hdr_push) - (SLOT_W + 1)'(o_hdr_done);
+      if (o_hdr_done) begin
+        done_slot_r <= done_slot_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_cmd_full = full_free;
   assign o_raw_pop = 1'b0;
   assign o_rate_pop = 1'b0;
-  assign o_hdr_done = 1'b0;
-  assign o_hdr_done_slot = '0;
   assign o_axi_wdata = '0;
   assign o_axi_wstrb = '1;
   assign o_axi_wlast = 1'b1;

@@ -1,7 +1,7 @@
 // SPAD DMA ring proof harness
 
 // Runs the DMA with both packers and the write-data channel cut to their
-// handshakes (blr_spad_dma_ring_pack.sv, blr_spad_dma_ring_wdata.sv) and with
+// handshakes (blr_spad_dma_ring_pack.sv, blr_spad_dma_formal_wdata.sv) and with
 // queues of at most 4 entries (blr_spad_dma_ring_fifo.sv), so at most 4
 // bursts are outstanding instead of 32. One channel, with the ring base and
 // stride narrowed to pages below 8. The proofs leave out beat counts and the
@@ -12,198 +12,29 @@
 module blr_spad_dma_ring_formal
   import blr_spad_pkg::*;
   import blr_spad_dma_pkg::*;
+  import blr_spad_dma_formal_pkg::*;
 #(
     parameter int CHANNELS = 1
 ) (
     input logic i_clk,
-    input logic i_rst_n,
-
-    input logic i_claim,
-    input spad_frame_t i_claim_frame,
-    input logic [PAGE_W-1:0] i_base,
-    input logic [PAGE_W-1:0] i_stride,
-    input logic i_hdr_valid,
-    input spad_hdr_t i_hdr,
-    input logic [RING_IDX_W-1:0] i_ring_rd,
-    input logic i_axi_awready,
-    input logic i_axi_wready,
-    input logic [1:0] i_axi_bresp,
-    input logic i_axi_bvalid
+    input logic i_rst_n
 );
 
   localparam int SEQ_W = 4;
-  localparam int PAGE_FREE_W = 3;
   localparam int ENTRY_PAGES = entry_bytes(CHANNELS) >> PAGE_OFF_W;
-  localparam int ENTRY_SEL_BITS = 4;
 
-  logic claim_ready;
-  logic claim_drop;
-  logic raw_ready;
-  logic rate_ready;
-  logic hdr_ready;
-  logic [RING_IDX_W-1:0] ring_wr;
-  logic ev_frame;
-  logic ev_bus_error;
-  logic ev_drop;
-  logic idle;
-  logic [AXI_ID_W-1:0] awid;
-  logic [AXI_ADDR_W-1:0] awaddr;
-  logic [AXI_LEN_W-1:0] awlen;
-  logic [2:0] awsize;
-  logic [1:0] awburst;
-  logic awlock;
-  logic [3:0] awcache;
-  logic [2:0] awprot;
-  logic awvalid;
-  logic [AXI_DATA_W-1:0] wdata;
-  logic [AXI_DATA_W/8-1:0] wstrb;
-  logic wlast;
-  logic wvalid;
-  logic bready;
-
-  blr_spad_dma #(
-      .NUM_CHANNELS(CHANNELS)
-  ) u_dma (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_claim(i_claim),
-      .i_claim_frame(i_claim_frame),
-      .o_claim_ready(claim_ready),
-      .o_claim_drop(claim_drop),
-      .i_raw_valid(1'b0),
-      .i_raw('0),
-      .o_raw_ready(raw_ready),
-      .i_rate_valid(1'b0),
-      .i_rate('0),
-      .o_rate_ready(rate_ready),
-      .i_hdr_valid(i_hdr_valid),
-      .i_hdr(i_hdr),
-      .o_hdr_ready(hdr_ready),
-      .i_ring_rd(i_ring_rd),
-      .o_ring_wr(ring_wr),
-      .o_ev_frame(ev_frame),
-      .o_ev_bus_error(ev_bus_error),
-      .o_ev_drop(ev_drop),
-      .o_idle(idle),
-      .o_axi_awid(awid),
-      .o_axi_awaddr(awaddr),
-      .o_axi_awlen(awlen),
-      .o_axi_awsize(awsize),
-      .o_axi_awburst(awburst),
-      .o_axi_awlock(awlock),
-      .o_axi_awcache(awcache),
-      .o_axi_awprot(awprot),
-      .o_axi_awvalid(awvalid),
-      .i_axi_awready(i_axi_awready),
-      .o_axi_wdata(wdata),
-      .o_axi_wstrb(wstrb),
-      .o_axi_wlast(wlast),
-      .o_axi_wvalid(wvalid),
-      .i_axi_wready(i_axi_wready),
-      .i_axi_bid('0),
-      .i_axi_bresp(i_axi_bresp),
-      .i_axi_bvalid(i_axi_bvalid),
-      .o_axi_bready(bready)
+  // Feed no beats, keep the ring below page 8, and answer a burst any time
+  // after its address
+  blr_spad_dma_formal_env #(
+      .CHANNELS(CHANNELS),
+      .SEQ_W(SEQ_W),
+      .FEED_BEATS(1'b0),
+      .PAGE_FREE_W(3),
+      .RESPONSE_AFTER_WLAST(1'b0)
+  ) u_env (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n)
   );
-
-  // Start in reset
-  logic init_r = 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    init_r <= 1'b0;
-  end
-
-  always_comb begin
-    if (init_r) begin
-      assume (!i_rst_n);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Rate unit, detector and firmware
-
-  // Claims come while the DMA is ready, with one ring placement for the whole
-  // run. Each claimed frame brings one header per channel in channel order,
-  // and the next claim waits until they are taken.
-  logic claim;
-  logic [PAGE_W-1:0] base_r;
-  logic [PAGE_W-1:0] stride_r;
-  logic [CHAN_W:0] hdr_left_r;
-  logic [RING_IDX_W-1:0] ring_rd_r;
-
-  assign claim = i_rst_n && i_claim && !claim_drop;
-
-  always_comb begin
-    if (!init_r) begin
-      assume (i_base == base_r);
-      assume (i_stride == stride_r);
-    end
-    assume ((i_base >> PAGE_FREE_W) == '0);
-    assume ((i_stride >> PAGE_FREE_W) == '0);
-    assume (i_stride >= PAGE_W'(ENTRY_PAGES));
-    if (i_rst_n && i_claim) begin
-      assume (claim_ready);
-      assume (hdr_left_r == '0);
-      assume (i_claim_frame.cfg.ring_base[AXI_ADDR_W-1:PAGE_OFF_W] == i_base);
-      assume (i_claim_frame.cfg.ring_stride[AXI_ADDR_W-1:PAGE_OFF_W] == i_stride);
-    end
-    if (i_rst_n && i_hdr_valid) begin
-      assume ((hdr_left_r != '0) && (i_hdr.channel == CHAN_W'(CHANNELS) - CHAN_W'(hdr_left_r)));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    base_r   <= i_base;
-    stride_r <= i_stride;
-    if (!i_rst_n) begin
-      hdr_left_r <= '0;
-    end else if (claim) begin
-      hdr_left_r <= (CHAN_W + 1)'(CHANNELS);
-    end else if (i_hdr_valid && hdr_ready) begin
-      hdr_left_r <= hdr_left_r - 1'b1;
-    end
-  end
-
-  // Move RING_RD on toward RING_WR, never past it
-  always_ff @(posedge i_clk) begin
-    ring_rd_r <= i_ring_rd;
-  end
-
-  always_comb begin
-    if (!i_rst_n || init_r) begin
-      assume (i_ring_rd == '0);
-    end else begin
-      assume (RING_IDX_W'(i_ring_rd - ring_rd_r) <= RING_IDX_W'(ring_wr - ring_rd_r));
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Memory subordinate
-
-  // Answer each burst once, in order, any time after its address
-  logic aw_fire;
-  logic b_fire;
-  logic [SEQ_W-1:0] aw_count_r;
-  logic [SEQ_W-1:0] b_count_r;
-
-  assign aw_fire = awvalid && i_axi_awready;
-  assign b_fire  = i_axi_bvalid && bready;
-
-  always_comb begin
-    if (i_rst_n && i_axi_bvalid) begin
-      assume (aw_count_r != b_count_r);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_count_r <= '0;
-      b_count_r  <= '0;
-    end else begin
-      aw_count_r <= aw_count_r + SEQ_W'(aw_fire);
-      b_count_r  <= b_count_r + SEQ_W'(b_fire);
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Entries of the ring as seen on the bus
@@ -230,29 +61,20 @@ module blr_spad_dma_ring_formal
   logic [1:0] b_last;
   logic [1:0] b_final;
 
-  function automatic logic [PAGE_W-1:0] entry_page(input logic [RING_IDX_W-1:0] index);
-    entry_page = base_r;
-    for (int bit_index = 0; bit_index < ENTRY_SEL_BITS; bit_index++) begin
-      if (index[bit_index]) begin
-        entry_page = entry_page + (stride_r << bit_index);
-      end
-    end
-  endfunction
-
   // Take descriptor writes and finals by their labels too, and prove the
   // labels against the addresses in the entry run only, which keeps the
   // addresses out of the other runs
-  assign aw_ctx = u_dma.aw_ctx_r;
-  assign aw_page = awaddr[AXI_ADDR_W-1:PAGE_OFF_W];
-  assign ctx_page = entry_page(index_r[aw_ctx]);
-  assign aw_desc = (u_dma.aw_src_r == SRC_CLEAR) || (u_dma.aw_src_r == SRC_FINAL);
-  assign aw_final = u_dma.aw_src_r == SRC_FINAL;
-  assign aw_desc_addr = (awaddr[PAGE_OFF_W-1:0] == PAGE_OFF_W'(DESC_OFF)) && (aw_page == ctx_page);
+  assign aw_ctx = u_env.u_dma.aw_ctx_r;
+  assign aw_page = u_env.awaddr[AXI_ADDR_W-1:PAGE_OFF_W];
+  assign ctx_page = entry_page(u_env.base_r, u_env.stride_r, index_r[aw_ctx]);
+  assign aw_desc = (u_env.u_dma.aw_src_r == SRC_CLEAR) || (u_env.u_dma.aw_src_r == SRC_FINAL);
+  assign aw_final = u_env.u_dma.aw_src_r == SRC_FINAL;
+  assign aw_desc_addr = (u_env.awaddr[PAGE_OFF_W-1:0] == PAGE_OFF_W'(DESC_OFF)) && (aw_page == ctx_page);
 
   always_comb begin
     for (int c = 0; c < 2; c++) begin
-      b_last[c]  = b_fire && owed_r[c] && (b_count_r == last_seq_r[c]);
-      b_final[c] = b_fire && final_owed_r[c] && (b_count_r == final_seq_r[c]);
+      b_last[c]  = u_env.b_fire && owed_r[c] && (u_env.b_count_r == last_seq_r[c]);
+      b_final[c] = u_env.b_fire && final_owed_r[c] && (u_env.b_count_r == final_seq_r[c]);
     end
   end
 
@@ -271,7 +93,7 @@ module blr_spad_dma_ring_formal
         final_seq_r[c] <= '0;
       end
     end else begin
-      if (claim) begin
+      if (u_env.claim) begin
         claims_r <= claims_r + 1'b1;
         index_r[claims_r[0]] <= claims_r;
         live_r[claims_r[0]] <= 1'b1;
@@ -289,17 +111,17 @@ module blr_spad_dma_ring_formal
           done_r <= done_r + 1'b1;
         end
       end
-      if (aw_fire) begin
+      if (u_env.aw_fire) begin
         if (aw_desc) begin
           desc_count_r[aw_ctx] <= desc_count_r[aw_ctx] + 1'b1;
         end
         if (aw_final) begin
           issued_r <= issued_r + 1'b1;
           final_owed_r[aw_ctx] <= 1'b1;
-          final_seq_r[aw_ctx] <= aw_count_r;
+          final_seq_r[aw_ctx] <= u_env.aw_count_r;
         end else begin
           owed_r[aw_ctx] <= 1'b1;
-          last_seq_r[aw_ctx] <= aw_count_r;
+          last_seq_r[aw_ctx] <= u_env.aw_count_r;
         end
       end
     end
@@ -313,19 +135,19 @@ module blr_spad_dma_ring_formal
   // more than 16 entries are claimed ahead of RING_RD, so a dropped frame
   // writes nothing
   f_write_in_live_entry :
-  assert property (@(posedge i_clk) !i_rst_n || !awvalid
+  assert property (@(posedge i_clk) !i_rst_n || !u_env.awvalid
       || (live_r[aw_ctx] && (PAGE_W'(aw_page - ctx_page) < PAGE_W'(ENTRY_PAGES))));
 
   f_desc_by_address :
-  assert property (@(posedge i_clk) !i_rst_n || !awvalid || (aw_desc == aw_desc_addr));
+  assert property (@(posedge i_clk) !i_rst_n || !u_env.awvalid || (aw_desc == aw_desc_addr));
 
   f_final_second :
-  assert property (@(posedge i_clk) !i_rst_n || !(awvalid && aw_desc)
+  assert property (@(posedge i_clk) !i_rst_n || !(u_env.awvalid && aw_desc)
       || (aw_final == (desc_count_r[aw_ctx] != '0)));
 
   f_ring_not_overrun :
   assert property (@(posedge i_clk) !i_rst_n
-      || (RING_IDX_W'(claims_r - i_ring_rd) <= RING_IDX_W'(RING_ENTRIES)));
+      || (RING_IDX_W'(claims_r - u_env.ring_rd) <= RING_IDX_W'(RING_ENTRIES)));
 
 `endif
 
@@ -333,7 +155,7 @@ module blr_spad_dma_ring_formal
   // Final descriptors go out in claim order. Each index is issued once, so
   // each entry has one final.
   f_final_in_claim_order :
-  assert property (@(posedge i_clk) !i_rst_n || !(awvalid && aw_final)
+  assert property (@(posedge i_clk) !i_rst_n || !(u_env.awvalid && aw_final)
       || (index_r[aw_ctx] == issued_r));
 
   // Entries complete in claim order, and RING_WR counts them
@@ -344,20 +166,20 @@ module blr_spad_dma_ring_formal
   assert property (@(posedge i_clk) !i_rst_n || !b_final[1] || (index_r[1] == done_r));
 
   f_ring_wr :
-  assert property (@(posedge i_clk) !i_rst_n || (ring_wr == done_r));
+  assert property (@(posedge i_clk) !i_rst_n || (u_env.ring_wr == done_r));
 
   // A final descriptor goes out after the responses of every other write of
   // its entry
   f_final_after_responses :
-  assert property (@(posedge i_clk) !i_rst_n || !(awvalid && aw_final) || !owed_r[aw_ctx]);
+  assert property (@(posedge i_clk) !i_rst_n || !(u_env.awvalid && aw_final) || !owed_r[aw_ctx]);
 `endif
 
 
 `ifdef PROVE_HELPERS
 `ifdef PROVE_RING
-`define RING_FACT assert
+  `define RING_FACT assert
 `else
-`define RING_FACT assume
+  `define RING_FACT assume
 `endif
 
   // ---------------------------------------------------------------------------
@@ -381,9 +203,10 @@ module blr_spad_dma_ring_formal
   logic [1:0] slots_sent;
   logic slot_rel;
 
-  function automatic logic [PENDING_W-1:0] queued_bursts(input logic [CTX_W-1:0] ctx,
-      input logic [2:0] count, input logic [1:0] read, input dma_burst_t mem[QUEUE_SLOTS],
-      input logic close_valid, input logic [CTX_W-1:0] close_ctx);
+  function automatic logic [PENDING_W-1:0] queued_bursts(
+      input logic [CTX_W-1:0] ctx, input logic [2:0] count, input logic [1:0] read,
+      input dma_burst_t mem[QUEUE_SLOTS], input logic close_valid,
+      input logic [CTX_W-1:0] close_ctx);
     queued_bursts = PENDING_W'(close_valid && (close_ctx == ctx));
     for (int j = 0; j < QUEUE_SLOTS; j++) begin
       if ((3'(j) < count) && (mem[2'(read+2'(j))].ctx == ctx)) begin
@@ -392,29 +215,38 @@ module blr_spad_dma_ring_formal
     end
   endfunction
 
-  assign on_bus = aw_count_r - b_count_r;
+  assign on_bus = u_env.aw_count_r - u_env.b_count_r;
   assign claimed = claims_r - done_r;
-  assign aw_kind = (u_dma.aw_src_r == SRC_FINAL) ? RESP_FINAL
-      : (u_dma.aw_src_r == SRC_CLEAR) ? RESP_CLEAR : RESP_RECORD;
-  assign slots_full = 2'(u_dma.slot_full_r[0]) + 2'(u_dma.slot_full_r[1]);
-  assign slots_sent = 2'(u_dma.slot_sent_r[0]) + 2'(u_dma.slot_sent_r[1]);
+  assign aw_kind = (u_env.u_dma.aw_src_r == SRC_FINAL) ? RESP_FINAL
+      : (u_env.u_dma.aw_src_r == SRC_CLEAR) ? RESP_CLEAR : RESP_RECORD;
+  assign slots_full = 2'(u_env.u_dma.slot_full_r[0]) + 2'(u_env.u_dma.slot_full_r[1]);
+  assign slots_sent = 2'(u_env.u_dma.slot_sent_r[0]) + 2'(u_env.u_dma.slot_sent_r[1]);
 
   always_comb begin
     for (int j = 0; j < TAG_SLOTS; j++) begin
-      tag_at[j] = u_dma.u_tag_fifo.mem_r[2'(u_dma.u_tag_fifo.rd_ptr_r + 2'(j))];
-      tag_queued[j] = 6'(j) < u_dma.u_tag_fifo.count_r;
+      tag_at[j] = u_env.u_dma.u_tag_fifo.mem_r[2'(u_env.u_dma.u_tag_fifo.rd_ptr_r+2'(j))];
+      tag_queued[j] = 6'(j) < u_env.u_dma.u_tag_fifo.count_r;
       tag_on_bus[j] = SEQ_W'(j) < on_bus;
     end
     for (int c = 0; c < 2; c++) begin
-      pending_sum[c] = queued_bursts(CTX_W'(c), u_dma.u_raw.u_burst_fifo.count_r,
-          u_dma.u_raw.u_burst_fifo.rd_ptr_r, u_dma.u_raw.u_burst_fifo.mem_r,
-          u_dma.u_raw.close_valid_r, u_dma.u_raw.close_ctx_r)
-          + queued_bursts(CTX_W'(c), u_dma.u_rate.u_burst_fifo.count_r,
-          u_dma.u_rate.u_burst_fifo.rd_ptr_r, u_dma.u_rate.u_burst_fifo.mem_r,
-          u_dma.u_rate.close_valid_r, u_dma.u_rate.close_ctx_r);
+      pending_sum[c] = queued_bursts(
+        CTX_W'(c),
+        u_env.u_dma.u_raw.u_burst_fifo.count_r,
+        u_env.u_dma.u_raw.u_burst_fifo.rd_ptr_r,
+        u_env.u_dma.u_raw.u_burst_fifo.mem_r,
+        u_env.u_dma.u_raw.close_valid_r,
+        u_env.u_dma.u_raw.close_ctx_r
+      ) + queued_bursts(
+        CTX_W'(c),
+        u_env.u_dma.u_rate.u_burst_fifo.count_r,
+        u_env.u_dma.u_rate.u_burst_fifo.rd_ptr_r,
+        u_env.u_dma.u_rate.u_burst_fifo.mem_r,
+        u_env.u_dma.u_rate.close_valid_r,
+        u_env.u_dma.u_rate.close_ctx_r
+      );
       clear_tags[c] = '0;
       for (int k = 0; k < 2; k++) begin
-        if (u_dma.slot_full_r[k] && !u_dma.slot_sent_r[k] && (u_dma.slot_ctx_r[k] == CTX_W'(c))) begin
+        if (u_env.u_dma.slot_full_r[k] && !u_env.u_dma.slot_sent_r[k] && (u_env.u_dma.slot_ctx_r[k] == CTX_W'(c))) begin
           pending_sum[c] = pending_sum[c] + 1'b1;
         end
       end
@@ -430,105 +262,119 @@ module blr_spad_dma_ring_formal
   end
 
   always_comb begin
-    if (i_rst_n && !init_r) begin
+    if (i_rst_n && !u_env.init_r) begin
       // Counts and queues
-      `RING_FACT (claims_r == u_dma.claim_idx_r);
-      `RING_FACT (ring_wr == done_r);
-      `RING_FACT (on_bus <= SEQ_W'(TAG_SLOTS));
-      `RING_FACT (u_dma.u_tag_fifo.count_r == 6'(on_bus) + 6'(u_dma.awvalid_r));
-      `RING_FACT (!u_dma.awvalid_r || (u_dma.aw_src_r <= SRC_RATE));
-      `RING_FACT (RING_IDX_W'(issued_r - done_r) <= claimed);
-      `RING_FACT (claimed <= RING_IDX_W'(2));
-      `RING_FACT (u_dma.fin_ctx_r == (issued_r[0] ^ (u_dma.awvalid_r && aw_final)));
-      `RING_FACT (u_dma.busy_r == live_r);
-      `RING_FACT (!u_dma.awvalid_r || ((tag_at[on_bus[1:0]].ctx == aw_ctx)
+      `RING_FACT(claims_r == u_env.u_dma.claim_idx_r);
+      `RING_FACT(u_env.ring_wr == done_r);
+      `RING_FACT(on_bus <= SEQ_W'(TAG_SLOTS));
+      `RING_FACT(u_env.u_dma.u_tag_fifo.count_r == 6'(on_bus) + 6'(u_env.u_dma.awvalid_r));
+      `RING_FACT(!u_env.u_dma.awvalid_r || (u_env.u_dma.aw_src_r <= SRC_RATE));
+      `RING_FACT(RING_IDX_W'(issued_r - done_r) <= claimed);
+      `RING_FACT(claimed <= RING_IDX_W'(2));
+      `RING_FACT(u_env.u_dma.fin_ctx_r == (issued_r[0] ^ (u_env.u_dma.awvalid_r && aw_final)));
+      `RING_FACT(u_env.u_dma.busy_r == live_r);
+      `RING_FACT(
+          !u_env.u_dma.awvalid_r || ((tag_at[on_bus[1:0]].ctx == aw_ctx)
           && (tag_at[on_bus[1:0]].kind == aw_kind)));
-      if (u_dma.awvalid_r && aw_final) begin
-        `RING_FACT (live_r[aw_ctx] && (index_r[aw_ctx] == issued_r) && (aw_ctx == issued_r[0]));
+      if (u_env.u_dma.awvalid_r && aw_final) begin
+        `RING_FACT(live_r[aw_ctx] && (index_r[aw_ctx] == issued_r) && (aw_ctx == issued_r[0]));
       end
 
       // Feed of the newest frame
-      if (u_dma.state_r != 2'd0) begin
-        `RING_FACT (u_dma.busy_r[u_dma.feed_ctx_r] && !u_dma.fed_r[u_dma.feed_ctx_r]);
+      if (u_env.u_dma.state_r != 2'd0) begin
+        `RING_FACT(
+            u_env.u_dma.busy_r[u_env.u_dma.feed_ctx_r] && !u_env.u_dma.fed_r[u_env.u_dma.feed_ctx_r]);
       end
-      if (u_dma.u_raw.open_r || u_dma.u_rate.open_r) begin
-        `RING_FACT (u_dma.state_r == 2'd3);
+      if (u_env.u_dma.u_raw.open_r || u_env.u_dma.u_rate.open_r) begin
+        `RING_FACT(u_env.u_dma.state_r == 2'd3);
       end
-      if (u_dma.clear_pend_r) begin
-        `RING_FACT (u_dma.busy_r[u_dma.feed_ctx_r] && !u_dma.clear_done_r[u_dma.feed_ctx_r]
-            && (clear_tags[u_dma.feed_ctx_r] == '0));
+      if (u_env.u_dma.clear_pend_r) begin
+        `RING_FACT(
+            u_env.u_dma.busy_r[u_env.u_dma.feed_ctx_r] && !u_env.u_dma.clear_done_r[u_env.u_dma.feed_ctx_r]
+            && (clear_tags[u_env.u_dma.feed_ctx_r] == '0));
       end
 
       // Header slots in ring order
       slot_rel = 1'b0;
-      `RING_FACT (2'(u_dma.u_wdata.hdr_owed_r) == slots_sent);
-      `RING_FACT (slots_sent <= slots_full);
-      `RING_FACT (u_dma.hdr_iss_r == (u_dma.u_wdata.done_slot_r + slots_sent[0]));
-      `RING_FACT (u_dma.hdr_wr_r == (u_dma.u_wdata.done_slot_r + slots_full[0]));
+      `RING_FACT(2'(u_env.u_dma.u_wdata.hdr_owed_r) == slots_sent);
+      `RING_FACT(slots_sent <= slots_full);
+      `RING_FACT(u_env.u_dma.hdr_iss_r == (u_env.u_dma.u_wdata.done_slot_r + slots_sent[0]));
+      `RING_FACT(u_env.u_dma.hdr_wr_r == (u_env.u_dma.u_wdata.done_slot_r + slots_full[0]));
       for (int k = 0; k < 2; k++) begin
-        slot_rel = 1'(k) - u_dma.u_wdata.done_slot_r;
-        `RING_FACT (u_dma.slot_sent_r[k] == (2'(slot_rel) < slots_sent));
-        `RING_FACT (u_dma.slot_full_r[k] == (2'(slot_rel) < slots_full));
+        slot_rel = 1'(k) - u_env.u_dma.u_wdata.done_slot_r;
+        `RING_FACT(u_env.u_dma.slot_sent_r[k] == (2'(slot_rel) < slots_sent));
+        `RING_FACT(u_env.u_dma.slot_full_r[k] == (2'(slot_rel) < slots_full));
       end
 
       for (int c = 0; c < 2; c++) begin
         // Live frames are the newest claims
-        `RING_FACT (live_r[c] == ((claimed == RING_IDX_W'(2))
+        `RING_FACT(
+            live_r[c] == ((claimed == RING_IDX_W'(2))
             || ((claimed == RING_IDX_W'(1)) && (done_r[0] == 1'(c)))));
         if (live_r[c]) begin
-          `RING_FACT (index_r[c] == ((done_r[0] == 1'(c)) ? done_r : done_r + 1'b1));
+          `RING_FACT(index_r[c] == ((done_r[0] == 1'(c)) ? done_r : done_r + 1'b1));
         end
-        `RING_FACT (final_owed_r[c] == (live_r[c]
+        `RING_FACT(
+            final_owed_r[c] == (live_r[c]
             && (RING_IDX_W'(index_r[c] - done_r) < RING_IDX_W'(issued_r - done_r))));
         if (live_r[c]) begin
-          `RING_FACT (u_dma.final_sent_r[c] == (final_owed_r[c]
-              || (u_dma.awvalid_r && aw_final && (aw_ctx == 1'(c)))));
+          `RING_FACT(
+              u_env.u_dma.final_sent_r[c] == (final_owed_r[c]
+              || (u_env.u_dma.awvalid_r && aw_final && (aw_ctx == 1'(c)))));
         end
         if (final_owed_r[c]) begin
-          `RING_FACT (SEQ_W'(final_seq_r[c] - b_count_r) < on_bus);
-          `RING_FACT ((tag_at[2'(final_seq_r[c] - b_count_r)].ctx == 1'(c))
-              && (tag_at[2'(final_seq_r[c] - b_count_r)].kind == RESP_FINAL));
+          `RING_FACT(SEQ_W'(final_seq_r[c] - u_env.b_count_r) < on_bus);
+          `RING_FACT(
+              (tag_at[2'(final_seq_r[c] - u_env.b_count_r)].ctx == 1'(c))
+              && (tag_at[2'(final_seq_r[c] - u_env.b_count_r)].kind == RESP_FINAL));
         end
         if (final_owed_r[c] && (done_r[0] != 1'(c))) begin
-          `RING_FACT (final_owed_r[done_r[0]] && (SEQ_W'(final_seq_r[done_r[0]] - b_count_r)
-              < SEQ_W'(final_seq_r[c] - b_count_r)));
+          `RING_FACT(
+              final_owed_r[done_r[0]] && (SEQ_W'(final_seq_r[done_r[0]] - u_env.b_count_r)
+              < SEQ_W'(final_seq_r[c] - u_env.b_count_r)));
         end
         if (owed_r[c]) begin
-          `RING_FACT (SEQ_W'(last_seq_r[c] - b_count_r) < on_bus);
-          `RING_FACT ((tag_at[2'(last_seq_r[c] - b_count_r)].ctx == 1'(c))
-              && (tag_at[2'(last_seq_r[c] - b_count_r)].kind != RESP_FINAL));
+          `RING_FACT(SEQ_W'(last_seq_r[c] - u_env.b_count_r) < on_bus);
+          `RING_FACT(
+              (tag_at[2'(last_seq_r[c] - u_env.b_count_r)].ctx == 1'(c))
+              && (tag_at[2'(last_seq_r[c] - u_env.b_count_r)].kind != RESP_FINAL));
         end
 
         // Responses each context owes
-        `RING_FACT (u_dma.pending_r[c] == pending_sum[c]);
-        `RING_FACT (live_r[c] || (u_dma.pending_r[c] == '0));
-        `RING_FACT (clear_tags[c] <= 3'd1);
-        if (u_dma.clear_done_r[c]) begin
-          `RING_FACT (clear_tags[c] == '0);
+        `RING_FACT(u_env.u_dma.pending_r[c] == pending_sum[c]);
+        `RING_FACT(live_r[c] || (u_env.u_dma.pending_r[c] == '0));
+        `RING_FACT(clear_tags[c] <= 3'd1);
+        if (u_env.u_dma.clear_done_r[c]) begin
+          `RING_FACT(clear_tags[c] == '0);
         end
-        if (u_dma.fed_r[c] && live_r[c]) begin
-          `RING_FACT (u_dma.feed_ctx_r != 1'(c) || ((u_dma.state_r == 2'd0)
-              && !u_dma.u_raw.open_r && !u_dma.u_rate.open_r));
+        if (u_env.u_dma.fed_r[c] && live_r[c]) begin
+          `RING_FACT(
+              u_env.u_dma.feed_ctx_r != 1'(c) || ((u_env.u_dma.state_r == 2'd0)
+              && !u_env.u_dma.u_raw.open_r && !u_env.u_dma.u_rate.open_r));
         end
-        if (u_dma.final_sent_r[c] && live_r[c]) begin
-          `RING_FACT (u_dma.fed_r[c] && (u_dma.pending_r[c] == '0) && u_dma.clear_done_r[c]);
+        if (u_env.u_dma.final_sent_r[c] && live_r[c]) begin
+          `RING_FACT(
+              u_env.u_dma.fed_r[c] && (u_env.u_dma.pending_r[c] == '0) && u_env.u_dma.clear_done_r[c]);
         end
         if (final_owed_r[c] && owed_r[c]) begin
-          `RING_FACT (SEQ_W'(last_seq_r[c] - b_count_r) < SEQ_W'(final_seq_r[c] - b_count_r));
+          `RING_FACT(
+              SEQ_W'(last_seq_r[c] - u_env.b_count_r) < SEQ_W'(final_seq_r[c] - u_env.b_count_r));
         end
       end
 
       for (int j = 0; j < TAG_SLOTS; j++) begin
         if (tag_queued[j]) begin
-          `RING_FACT (live_r[tag_at[j].ctx] && (tag_at[j].kind != 2'd3));
+          `RING_FACT(live_r[tag_at[j].ctx] && (tag_at[j].kind != 2'd3));
         end
         if (tag_on_bus[j] && (tag_at[j].kind == RESP_FINAL)) begin
-          `RING_FACT (final_owed_r[tag_at[j].ctx]
-              && (final_seq_r[tag_at[j].ctx] == SEQ_W'(b_count_r + SEQ_W'(j))));
+          `RING_FACT(
+              final_owed_r[tag_at[j].ctx]
+              && (final_seq_r[tag_at[j].ctx] == SEQ_W'(u_env.b_count_r + SEQ_W'(j))));
         end
         if (tag_on_bus[j] && (tag_at[j].kind != RESP_FINAL)) begin
-          `RING_FACT (owed_r[tag_at[j].ctx]
-              && (SEQ_W'(j) <= SEQ_W'(last_seq_r[tag_at[j].ctx] - b_count_r)));
+          `RING_FACT(
+              owed_r[tag_at[j].ctx]
+              && (SEQ_W'(j) <= SEQ_W'(last_seq_r[tag_at[j].ctx] - u_env.b_count_r)));
         end
       end
     end
@@ -550,17 +396,17 @@ module blr_spad_dma_ring_formal
   logic [1:0] clear_sent;
 
   assign newest = claims_r - 1'b1;
-  assign newest_page = entry_page(newest);
+  assign newest_page = entry_page(u_env.base_r, u_env.stride_r, newest);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       started_r <= 1'b0;
       loaded_r  <= 1'b0;
     end else begin
-      if (claim) begin
+      if (u_env.claim) begin
         started_r <= 1'b1;
         loaded_r  <= 1'b0;
-      end else if (u_dma.load) begin
+      end else if (u_env.u_dma.load) begin
         loaded_r <= 1'b1;
       end
     end
@@ -568,53 +414,55 @@ module blr_spad_dma_ring_formal
 
   function automatic logic burst_in_area(input dma_burst_t burst);
     logic [PAGE_W-1:0] offset;
-    offset = PAGE_W'(burst.addr[WORD_ADDR_W-1:PAGE_WORD_W] - entry_page(index_r[burst.ctx]));
+    offset = PAGE_W'(burst.addr[WORD_ADDR_W-1:PAGE_WORD_W] -
+                     entry_page(u_env.base_r, u_env.stride_r, index_r[burst.ctx]));
     burst_in_area = live_r[burst.ctx] && (offset >= PAGE_W'(AREA_PAGE))
         && (offset < PAGE_W'(ENTRY_PAGES));
   endfunction
 
   always_comb begin
     for (int c = 0; c < 2; c++) begin
-      clear_sent[c] = !((u_dma.feed_ctx_r == 1'(c)) && ((u_dma.state_r == 2'd1)
-          || (u_dma.state_r == 2'd2) || u_dma.clear_pend_r))
-          && !(u_dma.awvalid_r && (u_dma.aw_src_r == SRC_CLEAR) && (aw_ctx == 1'(c)));
+      clear_sent[c] = !((u_env.u_dma.feed_ctx_r == 1'(c)) && ((u_env.u_dma.state_r == 2'd1)
+          || (u_env.u_dma.state_r == 2'd2) || u_env.u_dma.clear_pend_r))
+          && !(u_env.u_dma.awvalid_r && (u_env.u_dma.aw_src_r == SRC_CLEAR) && (aw_ctx == 1'(c)));
     end
   end
 
   always_comb begin
-    if (i_rst_n && !init_r) begin
+    if (i_rst_n && !u_env.init_r) begin
       // Ring rows ahead of RING_RD
-      assert (RING_IDX_W'(done_r - ring_rd_r) <= RING_IDX_W'(claims_r - ring_rd_r));
-      assert (RING_IDX_W'(claims_r - ring_rd_r) <= RING_IDX_W'(RING_ENTRIES));
+      assert (RING_IDX_W'(done_r - u_env.ring_rd_r) <= RING_IDX_W'(claims_r - u_env.ring_rd_r));
+      assert (RING_IDX_W'(claims_r - u_env.ring_rd_r) <= RING_IDX_W'(RING_ENTRIES));
 
       // Placement of the newest frame
       if (started_r) begin
-        assert ((u_dma.base_r == base_r) && (u_dma.stride_r == stride_r));
-        assert (u_dma.entry_sel_r == newest[3:0]);
-        assert ((CHAN_W + 1)'(hdr_left_r + u_dma.hdr_count_r) == (CHAN_W + 1)'(CHANNELS));
-        assert (u_dma.hdr_count_r <= (CHAN_W + 1)'(CHANNELS));
-        assert (u_dma.feed_ctx_r == newest[0]);
+        assert ((u_env.u_dma.base_r == u_env.base_r) && (u_env.u_dma.stride_r == u_env.stride_r));
+        assert (u_env.u_dma.entry_sel_r == newest[3:0]);
+        assert ((CHAN_W + 1)'(u_env.hdr_left_r + u_env.u_dma.hdr_count_r) == (CHAN_W + 1)'(CHANNELS));
+        assert (u_env.u_dma.hdr_count_r <= (CHAN_W + 1)'(CHANNELS));
+        assert (u_env.u_dma.feed_ctx_r == newest[0]);
         assert (!live_r[newest[0]] || (index_r[newest[0]] == newest));
       end else begin
-        assert ((u_dma.state_r == 2'd0) && (live_r == '0) && !loaded_r && (hdr_left_r == '0));
+        assert ((u_env.u_dma.state_r == 2'd0) && (live_r == '0) && !loaded_r && (u_env.hdr_left_r == '0));
       end
-      if (u_dma.state_r == 2'd2) begin
-        assert (u_dma.entry_page_nxt == newest_page);
+      if (u_env.u_dma.state_r == 2'd2) begin
+        assert (u_env.u_dma.entry_page_nxt == newest_page);
       end
-      if ((u_dma.state_r == 2'd1) || (u_dma.state_r == 2'd2)) begin
-        assert (!u_dma.clear_pend_r && (desc_count_r[u_dma.feed_ctx_r] == '0)
-            && !(u_dma.awvalid_r && (u_dma.aw_src_r == SRC_CLEAR)
-            && (aw_ctx == u_dma.feed_ctx_r)));
+      if ((u_env.u_dma.state_r == 2'd1) || (u_env.u_dma.state_r == 2'd2)) begin
+        assert (!u_env.u_dma.clear_pend_r && (desc_count_r[u_env.u_dma.feed_ctx_r] == '0)
+            && !(u_env.u_dma.awvalid_r && (u_env.u_dma.aw_src_r == SRC_CLEAR)
+            && (aw_ctx == u_env.u_dma.feed_ctx_r)));
       end
-      assert (loaded_r == (started_r && (u_dma.state_r != 2'd1) && (u_dma.state_r != 2'd2)));
+      assert (loaded_r == (started_r && (u_env.u_dma.state_r != 2'd1) && (u_env.u_dma.state_r != 2'd2)));
       if (loaded_r) begin
-        assert (u_dma.entry_page_r == newest_page);
+        assert (u_env.u_dma.entry_page_r == newest_page);
       end
 
       // Descriptor pages and the writes made to them
       for (int c = 0; c < 2; c++) begin
-        if (live_r[c] && ((u_dma.feed_ctx_r != 1'(c)) || loaded_r)) begin
-          assert (u_dma.desc_page_r[c] == entry_page(index_r[c]));
+        if (live_r[c] && ((u_env.u_dma.feed_ctx_r != 1'(c)) || loaded_r)) begin
+          assert (u_env.u_dma.desc_page_r[c] ==
+                  entry_page(u_env.base_r, u_env.stride_r, index_r[c]));
         end
         if (live_r[c]) begin
           assert (desc_count_r[c] == (2'(clear_sent[c]) + 2'(final_owed_r[c])));
@@ -622,41 +470,41 @@ module blr_spad_dma_ring_formal
       end
 
       // Bursts closing and queued in the packers
-      if (u_dma.u_raw.close_valid_r) begin
-        assert ((u_dma.state_r == 2'd3) && (u_dma.u_raw.close_ctx_r == u_dma.feed_ctx_r)
-            && (u_dma.u_raw.close_page_r >= PAGE_W'(AREA_PAGE))
-            && (u_dma.u_raw.close_page_r < PAGE_W'(ENTRY_PAGES)));
+      if (u_env.u_dma.u_raw.close_valid_r) begin
+        assert ((u_env.u_dma.state_r == 2'd3) && (u_env.u_dma.u_raw.close_ctx_r == u_env.u_dma.feed_ctx_r)
+            && (u_env.u_dma.u_raw.close_page_r >= PAGE_W'(AREA_PAGE))
+            && (u_env.u_dma.u_raw.close_page_r < PAGE_W'(ENTRY_PAGES)));
       end
-      if (u_dma.u_rate.close_valid_r) begin
-        assert ((u_dma.state_r == 2'd3) && (u_dma.u_rate.close_ctx_r == u_dma.feed_ctx_r)
-            && (u_dma.u_rate.close_page_r >= PAGE_W'(AREA_PAGE))
-            && (u_dma.u_rate.close_page_r < PAGE_W'(ENTRY_PAGES)));
+      if (u_env.u_dma.u_rate.close_valid_r) begin
+        assert ((u_env.u_dma.state_r == 2'd3) && (u_env.u_dma.u_rate.close_ctx_r == u_env.u_dma.feed_ctx_r)
+            && (u_env.u_dma.u_rate.close_page_r >= PAGE_W'(AREA_PAGE))
+            && (u_env.u_dma.u_rate.close_page_r < PAGE_W'(ENTRY_PAGES)));
       end
       for (int j = 0; j < 4; j++) begin
-        if (3'(j) < u_dma.u_raw.u_burst_fifo.count_r) begin
-          assert (burst_in_area(u_dma.u_raw.u_burst_fifo.mem_r[2'(u_dma.u_raw.u_burst_fifo.rd_ptr_r
+        if (3'(j) < u_env.u_dma.u_raw.u_burst_fifo.count_r) begin
+          assert (burst_in_area(u_env.u_dma.u_raw.u_burst_fifo.mem_r[2'(u_env.u_dma.u_raw.u_burst_fifo.rd_ptr_r
               + 2'(j))]));
         end
-        if (3'(j) < u_dma.u_rate.u_burst_fifo.count_r) begin
-          assert (burst_in_area(u_dma.u_rate.u_burst_fifo.mem_r[2'(u_dma.u_rate.u_burst_fifo.rd_ptr_r
+        if (3'(j) < u_env.u_dma.u_rate.u_burst_fifo.count_r) begin
+          assert (burst_in_area(u_env.u_dma.u_rate.u_burst_fifo.mem_r[2'(u_env.u_dma.u_rate.u_burst_fifo.rd_ptr_r
               + 2'(j))]));
         end
       end
 
       // Burst on the address channel
-      if (u_dma.awvalid_r) begin
+      if (u_env.u_dma.awvalid_r) begin
         assert (live_r[aw_ctx] && (PAGE_W'(aw_page - ctx_page) < PAGE_W'(ENTRY_PAGES))
             && (aw_desc == aw_desc_addr));
       end
 
       // Header slots
       for (int k = 0; k < 2; k++) begin
-        if (u_dma.slot_full_r[k] && !u_dma.slot_sent_r[k]) begin
-          assert (live_r[u_dma.slot_ctx_r[k]]
-              && (u_dma.slot_addr_r[k][WORD_ADDR_W-1:PAGE_WORD_W] == entry_page(
-              index_r[u_dma.slot_ctx_r[k]]))
-              && (u_dma.slot_addr_r[k][PAGE_WORD_W-1:0] >= PAGE_WORD_W'(HDR_WORD_OFF))
-              && (u_dma.slot_addr_r[k][PAGE_WORD_W-1:0] <= PAGE_WORD_W'(HDR_WORD_LAST)));
+        if (u_env.u_dma.slot_full_r[k] && !u_env.u_dma.slot_sent_r[k]) begin
+          assert (live_r[u_env.u_dma.slot_ctx_r[k]]
+              && (u_env.u_dma.slot_addr_r[k][WORD_ADDR_W-1:PAGE_WORD_W] == entry_page(
+              u_env.base_r, u_env.stride_r, index_r[u_env.u_dma.slot_ctx_r[k]])) &&
+              (u_env.u_dma.slot_addr_r[k][PAGE_WORD_W-1:0] >= PAGE_WORD_W'(HDR_WORD_OFF)) &&
+              (u_env.u_dma.slot_addr_r[k][PAGE_WORD_W-1:0] <= PAGE_WORD_W'(HDR_WORD_LAST)));
         end
       end
     end
@@ -666,9 +514,9 @@ module blr_spad_dma_ring_formal
 `ifdef PROVE_PAGE
   // No burst is longer than 16 beats or crosses 4 KiB
   f_burst_in_page :
-  assert property (@(posedge i_clk) !i_rst_n || !awvalid
-      || ((awlen < AXI_LEN_W'(MAX_BURST))
-      && (13'(awaddr[PAGE_OFF_W-1:0]) + ((13'(awlen) + 13'd1) << BYTE_SEL_W) <= 13'h1000)));
+  assert property (@(posedge i_clk) !i_rst_n || !u_env.awvalid
+      || ((u_env.awlen < AXI_LEN_W'(MAX_BURST))
+      && (13'(u_env.awaddr[PAGE_OFF_W-1:0]) + ((13'(u_env.awlen) + 13'd1) << BYTE_SEL_W) <= 13'h1000)));
 `endif
 
 endmodule
