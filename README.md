@@ -212,7 +212,7 @@ counted with Bichir-LRP.
 | Records | every descriptor, header, raw histogram and rate bit-exact to the model, rates within 0.5 LSB of float64, echo positions within 1/64 bin of the float64 parabola | every record of the `spad-` runs |
 | Synthesis, ASAP7 slow corner, 450 MHz, 16 channels | 108,124 cells, 130,463 um2, 34 RAM macros of 2,048 x 39, no latch | `make synth-spad` |
 | Worst setup slack, 16 channels | +152.2 ps against the ideal clock before repair (result-port counters), +151.6 ps by the synthesis estimate with clock tree and port buffers | `make synth-spad` |
-| Formal proofs | 7 runs pass: set ownership of the histogram unit and banks (PDR, 2 channels), scheduler windows, boundaries and claims (k-induction of length 4), result port (k-induction of length 6, 1 channel), DMA ring order and final after every response (k-induction of length 3), DMA entries of live frames and drops (1-induction), DMA bursts within 4 KiB (PDR), and the DMA with its real packers bounded at depth 14 | `make formal` |
+| Formal proofs | 8 runs pass: set ownership of the histogram unit and banks (PDR, 2 channels), scheduler windows, boundaries and claims (k-induction of length 4), result port (k-induction of length 6, 1 channel), DMA ring order and final after every response (k-induction of length 3), DMA entries of live frames and drops (1-induction), DMA bursts within 4 KiB (PDR), the DMA with its real packers bounded at depth 14, and the final descriptor after every record beat of its entry with the real packers bounded at depth 20, in which two frames complete | `make formal` |
 | Synthesis of the layout build, 4 channels | 99,168 cells, 48,514 um2, 10 RAM macros, no latch; +192.2 ps against the ideal clock before repair, +1.2 ps by the estimate (reset to the register port's ready) | `make pnr` |
 | Layout, 4 channels | die 123,516 um2, 106,456 cells, 10 macros, 109,140 signal nets, every net routed, no router DRC violation, minimum and maximum delays on all 343 port bits | `make pnr` |
 | Worst slack on extracted wiring, 4 channels | WC: setup +346.6 ps, hold +39.9 ps. BC: setup +663.8 ps, hold +12.0 ps | `make pnr` |
@@ -267,8 +267,12 @@ The SPAD histogram processor has these known limits:
   outstanding, ring addresses below 32 KiB, and the record packers and the
   write-data channel replaced by stand-ins that keep only their handshakes.
   That a final descriptor follows every beat of its records is proved with the
-  real packers only to a depth of 14 cycles (`spad_dma`), in which only the
-  first frame completes. The packers' rule that a burst stays within one
+  real packers only to a bound: by burst address to 14 cycles (`spad_dma`), in
+  which the first frame completes, and by the DMA's context labels to 20
+  cycles (`spad_dma_records`), in which two frames complete, resting on the
+  entry proof of the cut design for the labels. Unbounded attempts, by PDR and
+  by k-induction with invariants over the response and burst queues, were not
+  decided within 10 minutes. The packers' rule that a burst stays within one
   128-byte line, the write-data channel and error responses are checked in
   simulation only.
 - The ownership proof treats the bank RAM contents as free values, so it
