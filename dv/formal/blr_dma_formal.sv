@@ -517,6 +517,39 @@ module blr_dma_formal
       && (5'(u_dma.u_pack.first_word_r[BEAT_W-1:0]) + 5'(u_dma.u_pack.beats_r) < 5'(MAX_BURST))));
 `endif
 
+`ifdef PROVE_PACK_LINKS
+  // The packer FIFO proof assumes these of the packer's neighbours
+  logic start_r;
+  logic diag_r;
+
+  always_ff @(posedge i_clk) begin
+    start_r <= claim;
+    diag_r  <= u_dma.u_pack.i_diag;
+  end
+
+  f_pack_closed_at_claim :
+  assert property (@(posedge i_clk) !i_rst_n || !claim
+      || ((u_dma.u_pack.beats_r == '0) && !u_dma.close_valid));
+
+  f_pack_diag_held :
+  assert property (@(posedge i_clk) !i_rst_n || init_r || start_r
+      || (u_dma.u_pack.i_diag == diag_r));
+
+  f_prof_burst_queued :
+  assert property (@(posedge i_clk) !i_rst_n
+      || (u_dma.close_valid ? (u_dma.burst_push && (u_dma.burst_in.src == SRC_PROF)
+      && (u_dma.burst_in.len == u_dma.close_len))
+      : (!u_dma.burst_push || (u_dma.burst_in.src != SRC_PROF))));
+
+  f_issue_to_command :
+  assert property (@(posedge i_clk) !i_rst_n
+      || ((u_dma.u_wdata.u_beats.i_cmd_push == u_dma.u_burst_fifo.i_pop)
+      && (u_dma.u_wdata.u_beats.i_cmd_tag == u_dma.burst_head.src)
+      && (u_dma.u_wdata.u_beats.i_cmd_len == u_dma.burst_head.len)
+      && (u_dma.prof_pop == (u_dma.u_wdata.u_beats.take
+      && (dma_src_e'(u_dma.u_wdata.u_beats.tag_r) == SRC_PROF)))));
+`endif
+
 `ifdef PROVE_RING
   // RING_WR counts exactly the final descriptors whose response has returned
   f_final_owed :

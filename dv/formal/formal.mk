@@ -7,7 +7,7 @@
 SBY ?= sby
 FORMAL_DIR := $(ROOT)/dv/formal
 FORMAL_RUNS := $(BUILD)/formal
-FORMAL_PROOFS := dma_bounded dma fmt accum fifo dma_pack dma_wdata spad_hist spad_sched spad_ingest spad_dma spad_dma_ring spad_dma_entry spad_dma_page
+FORMAL_PROOFS := dma_bounded dma_pack_queue dma fmt accum fifo dma_pack dma_wdata spad_hist spad_sched spad_ingest spad_dma spad_dma_ring spad_dma_entry spad_dma_page
 
 .PHONY: formal formal-check
 
