@@ -400,15 +400,16 @@ its properties as immediate assertions or one-expression ``assert property``.
 The RTL is read with ``SYNTHESIS`` defined, so the assertion blocks of the RTL
 are left out and the harness states the same properties in its own form.
 Reset may be asserted again in any later cycle. Only a passing proof passes:
-a failed, undecided or timed-out run fails the target. On 8 cores the target
-takes about 35 seconds with two or more jobs, most of it in the bounded DMA
-run.
+a failed, undecided or timed-out run fails the target. On 8 cores shared with
+other jobs, the longest Bichir-LRP run is the packer FIFO proof, at about four
+minutes.
 
-A proof by k-induction (smtbmc with Yices) is unbounded. Its induction length
-is the depth given, and the harness adds helper assertions (queue contents,
-counters, pointers) that make the properties inductive. A PDR proof (ABC) is
-unbounded with no induction length. A bounded proof covers every input
-sequence up to its depth in cycles from reset and nothing beyond it.
+A proof by k-induction (smtbmc with Yices, or with Bitwuzla for the packer
+FIFO) is unbounded. Its induction length is the depth given, and the harness
+adds helper assertions (queue contents, counters, pointers) that make the
+properties inductive. A PDR proof (ABC) is unbounded with no induction length.
+A bounded proof covers every input sequence up to its depth in cycles from
+reset and nothing beyond it.
 
 .. list-table::
    :header-rows: 1
@@ -436,13 +437,23 @@ sequence up to its depth in cycles from reset and nothing beyond it.
        claim takes an entry that firmware has not read. Every frame handed
        over is either claimed or dropped. The burst and command queues never
        overflow or underflow, and the packer holds no open burst outside the
-       profile phase.
+       profile phase. The packer is closed at a claim, its mode changes only
+       in the cycle after a claim, every closed burst is queued with its
+       length, and the command queue and the packer pops follow the burst
+       queue.
      - k-induction, length 3
-     - 6 s
+     - 8 s
    * - ``blr_dma``, full size
-     - The packer FIFO never underflows or overflows.
+     - The packer FIFO never underflows or overflows, checked on the whole
+       DMA from reset.
      - bounded, depth 20
-     - 35 s
+     - 55 s
+   * - ``blr_dma_pack`` with the burst queue and the write-data beat
+       sequencer, full size
+     - The packer FIFO never underflows or overflows. The DMA proof checks
+       the conditions that this proof assumes of the rest of the DMA.
+     - k-induction, length 2
+     - 216 s
    * - ``blr_dma_pack``, full size
      - A closed burst stays inside its 128-byte line. The DMA proof assumes
        this and checks the packer's conditions (no word taken in the cycle of
@@ -479,17 +490,32 @@ timing of the transform unit. The transform unit proof closes the other side:
 its helper assertions count the beams through the transform and each stream,
 so that the last output item of beam 7 implies every pass has stopped reading. The burst and command queues of the DMA carry
 the count, flag and pointer checks of the FIFO proof in the unbounded run, and
-the packer FIFO carries them in the bounded run.
+the packer FIFO carries them in the bounded run and in its own proof.
 
 The ring order rests on the fence of the first record burst of a frame: it
 issues only when no response is owed, and a frame writes its headers, and so
 reaches its final descriptor, only after that burst. The harness states this
 as helper assertions over the burst queue, the header buffer and the command
-queue. The packer FIFO is proved only to 20 cycles, because the induction that
-equates its count with the profile words of every open, queued and issued
-burst was not decided within the time limit. The assumption on RING_RD is the
-one the specification places on software: it moves forward only, and never
-past RING_WR.
+queue. The assumption on RING_RD is the one the specification places on
+software: it moves forward only, and never past RING_WR.
+
+The packer FIFO is proved on the packer, the burst queue and the beat
+sequencer of the write-data channel at their shipped sizes. Header and
+descriptor bursts may enter the burst queue beside the profile bursts at any
+time, and bursts issue and beats leave whenever the queues allow. The harness
+numbers the packed words in push order and gives every queued or issued burst
+the number of its first word. Its helper assertions state that the open,
+closed, queued and issued bursts tile the words in the FIFO from its head
+with no gap or overlap, so every beat of a profile burst finds its word, and
+the packer takes a word only with a free slot. The DMA proof checks what this
+harness assumes: the packer is closed at a claim, its mode changes only in
+the cycle after a claim, every closed burst enters the burst queue with its
+length, no other burst is a profile burst, and the command queue and the
+packer pops follow the burst queue. Stated as one sum of burst lengths over
+both queues, the same invariant was not decided within the time limit, on the
+whole DMA or on this harness, because the solver must then equate two adder
+trees over shifted queue entries. Bitwuzla decides the tiled form with the
+queues mapped to registers, and Yices did not within the limit.
 
 The following are not proved and are checked in simulation only:
 
