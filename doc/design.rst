@@ -511,7 +511,11 @@ the packer takes a word only with a free slot. The DMA proof checks what this
 harness assumes: the packer is closed at a claim, its mode changes only in
 the cycle after a claim, every closed burst enters the burst queue with its
 length, no other burst is a profile burst, and the command queue and the
-packer pops follow the burst queue. Stated as one sum of burst lengths over
+packer pops follow the burst queue. In simulation the same conditions are
+assertions of ``blr_dma`` (``profile_burst_queued``,
+``profile_bursts_from_packer``, ``pack_mode_held``) and ``blr_dma_pack``
+(``start_when_idle``), except the last, which holds by the wiring of the
+command push and the pop. Stated as one sum of burst lengths over
 both queues, the same invariant was not decided within the time limit, on the
 whole DMA or on this harness, because the solver must then equate two adder
 trees over shifted queue entries. Bitwuzla decides the tiled form with the

@@ -724,6 +724,20 @@ module blr_dma
   assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_push |-> !burst_full)
   else $error("blr_dma: burst queue overrun");
 
+  profile_burst_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      close_valid |-> burst_push && (burst_in.src == SRC_PROF) && (burst_in.len == close_len))
+  else $error("blr_dma: closed profile burst not queued with its length");
+
+  profile_bursts_from_packer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      burst_push && !close_valid |-> burst_in.src != SRC_PROF)
+  else $error("blr_dma: profile burst queued that the packer did not close");
+
+  pack_mode_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !claim |=> $stable(cur_desc_r.diag))
+  else $error("blr_dma: packer mode changed outside a claim");
+
   bus_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_axi_awvalid && !o_axi_wvalid && !o_axi_bready)
   else $error("blr_dma: bus active in reset");

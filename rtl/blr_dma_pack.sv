@@ -151,7 +151,7 @@ module blr_dma_pack
 
   start_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_start |-> !prof_ready_r && !close_valid_r)
+      i_start |-> !prof_ready_r && !close_valid_r && (beats_r == '0))
   else $error("blr_dma_pack: new frame while a burst is still open");
 `endif
 

@@ -7,7 +7,9 @@
 SBY ?= sby
 FORMAL_DIR := $(ROOT)/dv/formal
 FORMAL_RUNS := $(BUILD)/formal
-FORMAL_PROOFS := dma_bounded dma fmt accum fifo dma_pack dma_pack_queue dma_wdata spad_hist spad_sched spad_ingest spad_dma spad_dma_ring spad_dma_entry spad_dma_page spad_dma_records
+# List the longest proofs first, so that they start first
+FORMAL_PROOFS := spad_dma_records dma_pack_queue spad_dma spad_dma_page spad_dma_ring dma_bounded spad_dma_entry spad_ingest \
+  spad_hist dma dma_pack accum spad_sched fmt fifo dma_wdata
 
 .PHONY: formal formal-check
 

@@ -120,7 +120,7 @@ The tests ran on the simulator with the design's assertions enabled.
 | --- | --- | --- |
 | Tests | 107 passed, 0 failed in 88 runs of Bichir-LRP, out of 186 passed with the SPAD runs (model self-tests separately: 31 passed) | `make test` |
 | Line and branch coverage of Bichir-LRP's RTL and the shared modules (33 files), merged over the shipped builds | 99.4 % of lines (2,600 of 2,615), 99.0 % of branches (945 of 955), 58 of 58 cover points hit, 110 tests of both blocks passed under Verilator | `make coverage` |
-| Formal proofs | 7 runs of Bichir-LRP pass: 6 unbounded (PDR or k-induction of length 3), the DMA packer FIFO bounded at depth 20 | `make formal` |
+| Formal proofs | 8 runs of Bichir-LRP pass: 7 unbounded (PDR, k-induction of length 3, and of length 2 for the DMA packer FIFO with its burst and command queues), and the whole DMA from reset bounded at depth 20 | `make formal` |
 | Planted faults | 30 rows, 28 killed, 2 proven equivalent, none waived. Rows whose lines are gone or that did not build are kept with their reasons in `dv/mutants/removed.tsv`, and their replacements were drawn by `dv/mutants/draw.sh`, three of them onto the shared modules and the retimed ingest | `make mutants` |
 | Throughput target: m = 12, D = 1, 16 periods, AWREADY and WREADY low 30 %, responses up to 256 cycles late | 3 frames, no drop, no overrun, chain 59,910 to 60,047 cycles per 65,520-cycle frame (margin at least 8.4 %) | `make test` (`perf-target_rate`) |
 | Window of all 4,095 lags at m = 12 | margin at least 3,764 cycles (5.7 %), no overrun | `make test` (`perf-full_window`) |
@@ -238,9 +238,7 @@ Each item below is a known limit of this release.
   test, and the handler runs for 4 frames at the target rate. A p1 exponent above
   zero cannot occur, because `|p1|` stays below 2^28 amplitude units, so its
   mantissa always fits at an exponent of zero or below.
-- The DMA packer FIFO is proved free of overflow and underflow only to a depth
-  of 20 cycles, because its unbounded proof did not finish. The progress
-  bounds (a frame released within `8 x t_x(m) + 64` cycles of its handoff
+- The progress bounds (a frame released within `8 x t_x(m) + 64` cycles of its handoff
   while its streams are not held, GO cleared reaching idle) are checked in
   simulation only.
 
