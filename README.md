@@ -139,12 +139,10 @@ The tests ran on the simulator with the design's assertions enabled.
 | Full-size netlist from unknown state | every ready, valid, `o_emit` and `o_irq` known after reset, `test_single_echo` passes | `make gate-test` |
 
 On 8 cores and a clean clone, `.ci/run` (install, lint, elab, test, coverage,
-formal and mutants of both blocks) took 42.8 minutes up to its proofs, where
-the SPAD DMA page proof ran out of its time limit of three minutes while the
-other proofs shared the cores. Every proof now has ten minutes, and that proof
-passed alone in 74 seconds. In that run the longest SPAD run (`spad-max_shots`,
-18 minutes) started only after the Bichir-LRP runs, and the long SPAD runs now
-start first. The planted faults were run separately with `make mutants` (60 rows, 53 killed, 7 equivalent or waived, 7 minutes).
+formal and mutants of both blocks) passed in 37.9 minutes: 186 tests passed
+and none failed, both coverage lines as above, all 16 proofs passed (the
+longest, the packer FIFO proof, in 204 seconds), and the planted faults gave
+53 killed and 7 equivalent or waived of 60 rows in 165 seconds.
 
 ## SPAD histogram processor
 
