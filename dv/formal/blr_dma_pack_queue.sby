@@ -7,7 +7,7 @@ timeout 600
 smtbmc --nomem bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D PROVE_QUEUES -D PROVE_HELPERS --top blr_dma_pack_queue_formal blr_pkg.sv blr_dma_pkg.sv blr_fifo.sv blr_dma_pack.sv blr_dma_beats.sv blr_fifo_props.sv blr_dma_pack_queue_formal.sv
+read_slang -D SYNTHESIS -D PROVE_QUEUES -D PROVE_HELPERS --top blr_dma_pack_queue_formal blr_pkg.sv blr_dma_pkg.sv blr_fifo.sv blr_dma_pack.sv blr_dma_beats.sv blr_fifo_props.sv blr_fifo_bind.sv blr_dma_pack_queue_formal.sv
 prep -top blr_dma_pack_queue_formal
 
 [files]
@@ -17,4 +17,5 @@ prep -top blr_dma_pack_queue_formal
 ../../rtl/blr_dma_pack.sv
 ../../rtl/blr_dma_beats.sv
 blr_fifo_props.sv
+blr_fifo_bind.sv
 blr_dma_pack_queue_formal.sv

@@ -7,7 +7,7 @@ timeout 600
 abc bmc3
 
 [script]
-read_slang -D SYNTHESIS --top blr_spad_dma_formal blr_spad_pkg.sv blr_spad_dma_pkg.sv blr_fifo.sv blr_spad_dma_pack.sv blr_spad_dma_formal_wdata.sv blr_spad_dma.sv blr_fifo_props.sv blr_spad_dma_fifo_bind.sv blr_spad_dma_formal_pkg.sv blr_spad_dma_formal_env.sv blr_spad_dma_formal.sv
+read_slang -D SYNTHESIS --top blr_spad_dma_formal blr_spad_pkg.sv blr_spad_dma_pkg.sv blr_fifo.sv blr_spad_dma_pack.sv blr_spad_dma_formal_wdata.sv blr_spad_dma.sv blr_fifo_props.sv blr_fifo_bind.sv blr_spad_dma_formal_pkg.sv blr_spad_dma_formal_env.sv blr_spad_dma_formal.sv
 setundef -anyseq
 prep -top blr_spad_dma_formal
 
@@ -18,7 +18,7 @@ prep -top blr_spad_dma_formal
 ../../rtl/blr_spad_dma_pack.sv
 ../../rtl/blr_spad_dma.sv
 blr_fifo_props.sv
-blr_spad_dma_fifo_bind.sv
+blr_fifo_bind.sv
 blr_spad_dma_formal_wdata.sv
 blr_spad_dma_formal_pkg.sv
 blr_spad_dma_formal_env.sv

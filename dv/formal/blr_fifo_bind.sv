@@ -1,6 +1,6 @@
-// SPAD DMA queue checks
+// FIFO checks of a proof
 
-// Check every queue of the DMA and its packers
+// Check every blr_fifo of the design under proof
 bind blr_fifo blr_fifo_props #(
     .DEPTH  (DEPTH),
     .COUNT_W(COUNT_W),
