@@ -192,6 +192,7 @@ $(addprefix $(RUNS)/,$(addsuffix /status,$(filter-out fmt-%,$(LONG_RUNS)))): exp
 TOP_TB_F := $(DV)/tb/tb.f
 
 include dv/spad/spad.mk
+include dv/chirp/chirp.mk
 include dv/spad/unit/rate/rate.mk
 
 # The SPAD histogram processor's runs join every test run
