@@ -324,14 +324,17 @@ every group start ``g`` (a multiple of ``M``) and ``j = 0`` to ``H - 1``, with
 M``::
 
     wr = TC(k),  ws = TS(k)
-    tr = (wr x vr + ws x vi + 2^15) >> 16
-    ti = (wr x vi - ws x vr + 2^15) >> 16
+    tr = (wr x vr + ws x vi + 2^23) >> 24
+    ti = (wr x vi - ws x vr + 2^23) >> 24
     b[g + j]     = (ur + tr, ui + ti)
     b[g + j + H] = (ur - tr, ui - ti)
 
-``TC(k) = round(2^16 cos(2 pi k / 4,096))`` and ``TS(k) = round(2^16 sin(2 pi k
-/ 4,096))`` for ``k = 0`` to ``2,047`` (no value lies on a tie), so ``wr - i ws``
-is ``exp(-2 pi i j / M)``. The table ``TWIDDLE_COS`` holds ``TC(0)`` to ``TC(1,024)``,
+``TC(k) = round(2^24 cos(2 pi k / 4,096))`` and ``TS(k) = round(2^24 sin(2 pi k
+/ 4,096))`` for ``k = 0`` to ``2,047`` (no value lies on a tie), 26 bits signed,
+so ``wr - i ws`` is ``exp(-2 pi i j / M)``. Twiddles with 16 fraction bits miss
+the power accuracy target (under Power, profile and noise) by a factor of up to about 20 on white records
+and on a 1-LSB echo beside a 2,000-LSB echo, and 24 fraction bits meet it with a
+margin of more than ten. The table ``TWIDDLE_COS`` holds ``TC(0)`` to ``TC(1,024)``,
 and ``TS(k) = TC(1,024 - k)`` for ``k <= 1,024``, ``TC(k) = -TC(2,048 - k)``
 and ``TS(k) = TC(k - 1,024)`` above. The output is ``X[k] = b[k]`` in natural
 order. Every component after stage ``s`` fits ``31 + s`` bits signed, so the
@@ -347,6 +350,13 @@ Xr^2 + Xi^2``. Its profile value is the IEEE-754 binary32 number nearest to
 ``P[k] x 2^-(2h + 8)``, ties to even (``+0.0`` for zero), which is the power of
 the unshifted record in squared record units. The bins from ``N/2`` up are
 negative beat frequencies and are not written.
+
+The profile meets this accuracy target: every bin is within ``10^-4`` of the
+float64 power of the same windowed record (``xw`` above, transformed in
+float64) plus ``10^-10`` of the channel's largest bin. With the guard bits and
+the headroom shift, the rounding of the fixed-point FFT stays below that on
+records of any level, from one sweep of a weak target to 256 sweeps at full
+scale.
 
 Over the noise window BG_LO to BG_HI (``L = BG_HI - BG_LO + 1`` bins) the
 block sums ``S = P[BG_LO] + ... + P[BG_HI]`` exactly. The channel's noise

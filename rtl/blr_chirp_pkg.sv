@@ -67,8 +67,8 @@ package blr_chirp_pkg;
   localparam int WIN_SHIFT = 11;
   localparam int GUARD_W = 4;
   localparam int FFT_IN_W = ACC_W + GUARD_W;
-  localparam int TWIDDLE_W = 18;
-  localparam int TWIDDLE_SHIFT = 16;
+  localparam int TWIDDLE_W = 26;
+  localparam int TWIDDLE_SHIFT = 24;
 
   // Output component width at the largest size: FFT_IN_W + LOG_N + 1
   localparam int FFT_OUT_W = FFT_IN_W + LOG_N_MAX_MAX + 1;

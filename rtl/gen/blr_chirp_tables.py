@@ -29,9 +29,10 @@ CIC_ORDER = 5
 # check's bound of 2.0, so the reset set has a DC gain of 7/8
 DC_GAIN_EIGHTHS = 7
 
-# Twiddles
+# Twiddles, with 24 fraction bits because 16 miss the power accuracy target
 TWIDDLE_N = 4096
-TWIDDLE_FRAC = 16
+TWIDDLE_FRAC = 24
+TWIDDLE_W = 26
 
 
 def round_half_up(value):
@@ -112,8 +113,8 @@ def main():
         "  // Reset FIR coefficients h[0] to h[15] (h[31 - k] = h[k]) in 2^-16, DC gain 7/8",
         sv_array("FIR_RESET", FIR_COEF_W, fir, True),
         "",
-        "  // Twiddle cosines round(2^16 cos(2 pi k / 4096)) for k = 0 to 1024",
-        sv_array("TWIDDLE_COS", 18, cos_table, True),
+        "  // Twiddle cosines round(2^24 cos(2 pi k / 4096)) for k = 0 to 1024",
+        sv_array("TWIDDLE_COS", TWIDDLE_W, cos_table, True),
         "",
         "endpackage",
         "",
