@@ -248,7 +248,7 @@ blr_chirp_fft
      - the FFT and the echo unit advance only in cycles with ``i_enable`` high
    * - ``o_bin_valid``, ``o_bin`` (``chirp_bin_t``)
      - out
-     - every bin of every channel in natural order, channel after channel; a bin passes in a cycle with ``o_bin_valid`` and ``i_enable`` high
+     - every bin of every channel in natural order, channel after channel; a bin passes in a cycle with ``o_bin_valid`` and ``i_enable`` high; ``frame_last`` marks only the last bin of the frame's last channel
    * - ``o_idle``
      - out
      - no job is held and the stages are empty
@@ -274,7 +274,10 @@ blr_chirp_echo
      - the channel header after the channel's last bin; passes like a beat
    * - ``o_idle``
      - out
-     - no channel in progress
+     - no channel in progress, and no beat, header or division owed
+
+The bin stream and both outputs hold while ``i_enable`` is low. The divisions
+of a channel's header run on regardless, which only lets them finish earlier.
 
 blr_chirp_dma
 ~~~~~~~~~~~~~

@@ -72,7 +72,7 @@ package blr_chirp_pkg;
 
   // Output component width at the largest size: FFT_IN_W + LOG_N + 1
   localparam int FFT_OUT_W = FFT_IN_W + LOG_N_MAX_MAX + 1;
-  localparam int POWER_W = 2 * FFT_OUT_W - 1;
+  localparam int POWER_W = 2 * FFT_OUT_W;
 
   // Echoes
   localparam int ECHO_K_W = 8;
