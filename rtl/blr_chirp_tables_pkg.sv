@@ -3,6 +3,9 @@
 
 package blr_chirp_tables_pkg;
 
+  // Each unit uses a part of these tables
+  // verilator lint_off UNUSEDPARAM
+
   // CORDIC arctangents in 2^-22 turn, and the start value that removes the gain
   localparam int CORDIC_STEPS = 16;
   localparam int CORDIC_X0 = 318366;
@@ -149,5 +152,7 @@ package blr_chirp_tables_pkg;
       26'sd205882, 26'sd180148, 26'sd154413, 26'sd128678, 26'sd102943, 26'sd77208, 26'sd51472, 26'sd25736,
       26'sd0
   };
+
+  // verilator lint_on UNUSEDPARAM
 
 endpackage
