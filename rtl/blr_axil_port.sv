@@ -38,8 +38,10 @@ module blr_axil_port #(
     // Register write
     // The unit decodes the offered write address into i_aw_select, which is
     // registered when the address is taken, so that a write needs no address compare.
+    // i_write_error is taken with the write that fires and answers it with SLVERR.
     input logic [SELECT_W-1:0] i_aw_select,
     input logic i_write_hold,
+    input logic i_write_error,
     output logic [SELECT_W-1:0] o_select,
     output logic [SELECT_W-1:0] o_write_select,
     output logic [DATA_W-1:0] o_write_data,
@@ -52,6 +54,7 @@ module blr_axil_port #(
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   // Write channels
   logic aw_fire;
@@ -60,6 +63,7 @@ module blr_axil_port #(
   logic aw_full_r;
   logic w_full_r;
   logic b_valid_r;
+  logic b_error_r;
   logic [SELECT_W-1:0] select_r;
   logic [DATA_W-1:0] w_data_r;
   logic [STRB_W-1:0] w_strb_r;
@@ -84,6 +88,7 @@ module blr_axil_port #(
       aw_full_r <= 1'b0;
       w_full_r  <= 1'b0;
       b_valid_r <= 1'b0;
+      b_error_r <= 1'b0;
     end else begin
       if (aw_fire) begin
         aw_full_r <= 1'b1;
@@ -99,6 +104,7 @@ module blr_axil_port #(
 
       if (write_fire) begin
         b_valid_r <= 1'b1;
+        b_error_r <= i_write_error;
       end else if (i_axil_bready) begin
         b_valid_r <= 1'b0;
       end
@@ -119,7 +125,7 @@ module blr_axil_port #(
   assign o_axil_awready = i_rst_n && !aw_full_r;
   assign o_axil_wready = i_rst_n && !w_full_r;
   assign o_axil_bvalid = i_rst_n && b_valid_r;
-  assign o_axil_bresp = RESP_OKAY;
+  assign o_axil_bresp = b_error_r ? RESP_SLVERR : RESP_OKAY;
 
   // Take one read address, select through the stages, hold the data until taken
   assign ar_fire = i_axil_arvalid && o_axil_arready;

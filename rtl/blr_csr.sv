@@ -255,6 +255,7 @@ module blr_csr
       .o_axil_rresp(o_axil_rresp),
       .i_aw_select(aw_select),
       .i_write_hold(1'b0),
+      .i_write_error(1'b0),
       .o_select(),
       .o_write_select(write_select),
       .o_write_data(w_data_r),

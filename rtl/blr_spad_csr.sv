@@ -265,6 +265,7 @@ module blr_spad_csr
       .o_axil_rresp(o_axil_rresp),
       .i_aw_select(aw_select),
       .i_write_hold(write_held),
+      .i_write_error(1'b0),
       .o_select(held_select),
       .o_write_select(write_select),
       .o_write_data(w_data_r),
