@@ -216,7 +216,8 @@ blr_chirp_accum and blr_chirp_banks
 
 The frame number is counted here: every ``frame_first`` tag starts a new
 frame. ``blr_chirp_banks`` holds the two sets of ``C`` banks of N_MAX words
-of 52 bits, one ``blr_ram_1p`` each, and gives every RAM to the accumulator's
+of 52 bits (the real part in bits 25:0, the imaginary part in bits 51:26), one
+``blr_ram_1p`` each, and gives every RAM to the accumulator's
 port of its channel or to the FFT's port by ``o_chain_owns``. The FFT port is
 ``i_fft_en``, ``i_fft_set``, ``i_fft_channel``, ``i_fft_addr`` and
 ``o_fft_rdata``, with the same read latency.

@@ -147,8 +147,9 @@ infinity).
 2. ``q = ((a + 2^15) >> 16) mod 4``, the nearest quarter turn, and ``z0 = a -
    q x 2^16`` taken modulo ``2^18`` as a signed value in ``-2^15`` to ``2^15 -
    1``.
-3. ``x = CORDIC_X0 = 318,366``, ``y = 0``, ``z = 16 x z0`` (unit ``2^-22``
-   turn).
+3. ``x = CORDIC_X0 = round(16 x 32,767 / K) = 318,366``, where ``K`` is the
+   gain of the 16 steps (the product of ``sqrt(1 + 2^-2i)``), ``y = 0`` and ``z
+   = 16 x z0`` (unit ``2^-22`` turn).
 4. For ``i = 0`` to ``15``: if ``z >= 0`` then ``x, y, z = x - (y >> i), y +
    (x >> i), z - ATAN[i]``, else ``x, y, z = x + (y >> i), y - (x >> i), z +
    ATAN[i]``, all from the values before the step. ``ATAN[i] =
