@@ -93,3 +93,11 @@ test-chirp-long:
 # Unit runs and their sizes
 CHIRP_UNIT_ARGS_fft-4096x1 := -GN_MAX=4096 -GNUM_CHANNELS=1
 CHIRP_UNIT_ARGS_fft-1024x2 := -GN_MAX=1024 -GNUM_CHANNELS=2
+
+.PHONY: test-chirp-model
+
+test-model: test-chirp-model
+
+test-chirp-model:
+	@echo "test: chirp reference model"
+	cd $(CHIRP_DV)/model && $(PYTEST) -q -p no:cacheprovider test_chirp_model.py
