@@ -209,7 +209,7 @@ blr_chirp_accum and blr_chirp_banks
      - a set returns: the FFT has read its last word, or the DMA dropped the frame at its claim
    * - ``o_drained``
      - out
-     - pulse when the tag with ``frame_last`` has been taken
+     - pulse when the last output of the sample with ``frame_last`` has been taken
    * - ``o_ev_overrun``, ``o_ev_gap``, ``o_idle``
      - out
      - events for the counters, and no frame accumulating or waiting for handoff
@@ -346,8 +346,11 @@ blr_chirp_top
 
 The top level wires the units and holds the handoff. A set passes to the chain
 when the accumulator offers it and both the DMA and the FFT can take it. The
-DMA claims the entry in that cycle. A dropped frame returns its set at once,
-and any other becomes the FFT's job. The block is idle when every unit is.
+DMA claims the entry in that cycle. A dropped frame returns its set in that
+same cycle (``i_release_drop``), so the set never shows ``o_chain_owns``, and
+any other becomes the FFT's job. ``o_chain_owns`` rises in the cycle after the
+handoff, which is the first cycle in which the FFT may read the set. The block
+is idle when every unit is.
 
 RAM mapping
 -----------

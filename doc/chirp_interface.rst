@@ -774,10 +774,10 @@ every bit of a written word that is not listed is zero.
      - ECHO_K
    * - 3
      - 15:0
-     - GAPS_BEFORE, frames discarded for gaps since the previous frame that reached the chain (stops at 65,535)
+     - GAPS_BEFORE, frames discarded for gaps between the previous frame that reached the chain and this frame (stops at 65,535)
    * - 3
      - 31:16
-     - OVERRUNS_BEFORE, frames overrun since the previous frame that reached the chain (stops at 65,535)
+     - OVERRUNS_BEFORE, frames overrun between the previous frame that reached the chain and this frame (stops at 65,535)
    * - 4 + c/2
      - 32 (c mod 2) + 31 to 32 (c mod 2)
      - clip count of channel ``c``

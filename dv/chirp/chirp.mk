@@ -101,3 +101,5 @@ test-model: test-chirp-model
 test-chirp-model:
 	@echo "test: chirp reference model"
 	cd $(CHIRP_DV)/model && $(PYTEST) -q -p no:cacheprovider test_chirp_model.py
+CHIRP_UNIT_ARGS_accum-c2 := -GNUM_CHANNELS=2 -GN_MAX=1024
+CHIRP_UNIT_ARGS_accum-c1 := -GNUM_CHANNELS=1 -GN_MAX=256
