@@ -35,6 +35,10 @@ SYNTH_LIBS := $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_, \
 # The SPAD histogram processor keeps its banks in the one-port 2,048 x 39 RAM
 SPAD_SYNTH_LIBS := $(filter-out %/fakeregfile_64x64.lib,$(SYNTH_LIBS)) \
   $(SYNTH_LIB_DIR)/fakeram7_2048x39.lib
+# The chirped ranging engine keeps its banks and window table in the one-port RAM and its
+# shorter FFT delays in the register files
+CHIRP_SYNTH_LIBS := $(SYNTH_LIBS) $(SYNTH_LIB_DIR)/fakeregfile_32x46.lib \
+  $(SYNTH_LIB_DIR)/fakeram7_2048x39.lib
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_THREADS ?= $(shell nproc)
 
@@ -54,6 +58,7 @@ endef
 # Report of a synthesis run: slack, worst paths, cells, area, macros, latches
 SYNTH_REPORT = $(PYTHON) $(ROOT)/tools/synth_report.py $(addprefix --lib ,$(SYNTH_LIBS))
 SPAD_SYNTH_REPORT = $(PYTHON) $(ROOT)/tools/synth_report.py $(addprefix --lib ,$(SPAD_SYNTH_LIBS))
+CHIRP_SYNTH_REPORT = $(PYTHON) $(ROOT)/tools/synth_report.py $(addprefix --lib ,$(CHIRP_SYNTH_LIBS))
 
 # Layout under the OpenROAD flow with laypnr in place of openroad, from a
 # netlist of gatesyn. One make call runs every stage, because the flow copies
