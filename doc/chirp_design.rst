@@ -371,6 +371,30 @@ flops).
    * - window table
      - N_MAX x 16 bits
      - 2
-   * - FFT delays
-     - see the FFT section
-     - see the FFT section
+   * - FFT delay of stage 12
+     - 2,048 words, two per address (1,024 x 174 bits, read and written on alternate cycles)
+     - 5
+   * - FFT delays of stages 7 to 11
+     - 64 to 1,024 words of 2 x (31 + s) bits and a valid bit, behind ``blr_ram_1r1w``
+     - 62 register files of 64 x 64
+   * - FFT delays of stages 1 to 6
+     - 1 to 32 words
+     - flops (4,611 bits)
+
+In all, 71 one-port macros of 2,048 x 39 and 62 register files of 64 x 64 at
+eight channels and N_MAX = 4,096.
+
+FFT pipeline
+------------
+
+The reader holds two jobs, issues one bit-reversed bank read and one window
+table read per enabled cycle, and catches bank data that arrives during a hold
+in a four-word FIFO. Stage ``s`` is a radix-2 delay-feedback stage with a delay
+of ``2^(s-1)`` words. Stages 1 and 2 need no multiplier. Stages 3 to 12 form
+each complex twiddle product from three real products, each of three 16 x 19
+partial products added over successive cycles. A stage above the frame's size
+passes its input by with a latency ``2^(s-1)`` shorter, so when N falls the
+reader waits ``N_old - N_new`` enabled cycles between the old frame's last read
+and the new frame's first. The first bin of a channel passes ``N - 1 + 14 + 7
+(log2(N_MAX) - 2)`` enabled cycles after its first bank read (``N + 83`` at
+N_MAX = 4,096).
