@@ -103,3 +103,5 @@ test-chirp-model:
 	cd $(CHIRP_DV)/model && $(PYTEST) -q -p no:cacheprovider test_chirp_model.py
 CHIRP_UNIT_ARGS_accum-c2 := -GNUM_CHANNELS=2 -GN_MAX=1024
 CHIRP_UNIT_ARGS_accum-c1 := -GNUM_CHANNELS=1 -GN_MAX=256
+CHIRP_UNIT_ARGS_frontend-c1 := -GNUM_CHANNELS=1
+CHIRP_UNIT_ARGS_frontend-c8 := -GNUM_CHANNELS=8
