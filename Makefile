@@ -213,7 +213,7 @@ SPAD_SYNTH_SDC := $(ROOT)/syn/blr_spad_top.sdc
 SYNTH_UNITS := seq ingest accum banks fmt post dma csr
 SYNTH_MACROS_banks := --macro fakeregfile_64x64=1024
 
-.PHONY: synth synth-m10 synth-spad synth-units
+.PHONY: synth synth-m10 synth-spad synth-chirp synth-units
 
 synth:
 	@echo "synth: blr_top, M_MAX = 12, echo and range correction on"
@@ -231,6 +231,15 @@ synth-spad:
 	@echo "synth: blr_spad_top, 16 channels"
 	@$(call synth,blr_spad_top,$(SPAD_RTL_F),$(BUILD)/synth/blr_spad_top,$(SPAD_SYNTH_SDC),NUM_CHANNELS=16,,$(SPAD_SYNTH_LIBS))
 	@$(SPAD_SYNTH_REPORT) --macro fakeram7_2048x39=34 $(BUILD)/synth/blr_spad_top
+
+# The chirped ranging engine at full size, 8 channels and N_MAX = 4,096
+CHIRP_SYNTH_SDC := $(ROOT)/syn/blr_chirp_top.sdc
+CHIRP_SYNTH_MACROS := --macro fakeram7_2048x39=71 --macro fakeregfile_64x64=62
+
+synth-chirp:
+	@echo "synth: blr_chirp_top, 8 channels, N_MAX = 4096"
+	@$(call synth,blr_chirp_top,$(CHIRP_RTL_F),$(BUILD)/synth/blr_chirp_top,$(CHIRP_SYNTH_SDC),NUM_CHANNELS=8 N_MAX=4096,,$(CHIRP_SYNTH_LIBS))
+	@$(CHIRP_SYNTH_REPORT) $(CHIRP_SYNTH_MACROS) $(BUILD)/synth/blr_chirp_top
 
 synth-units: $(addprefix synth-unit-,$(SYNTH_UNITS))
 
