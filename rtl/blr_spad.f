@@ -1,5 +1,6 @@
 blr_spad_pkg.sv
 blr_spad_csr_pkg.sv
+blr_dma_ring_pkg.sv
 blr_spad_dma_pkg.sv
 blr_fifo.sv
 blr_ram_1p.sv
@@ -23,8 +24,10 @@ blr_spad_detect_sig.sv
 blr_spad_detect_peak.sv
 blr_spad_detect_finish.sv
 blr_spad_detect.sv
+blr_dma_stream.sv
 blr_spad_dma_pack.sv
 blr_dma_beats.sv
 blr_spad_dma_wdata.sv
+blr_dma_ring.sv
 blr_spad_dma.sv
 blr_spad_top.sv

@@ -3,65 +3,21 @@
 package blr_spad_dma_pkg;
 
   import blr_spad_pkg::*;
+  import blr_dma_ring_pkg::*;
 
   // Each DMA submodule uses a part of these constants
   // verilator lint_off UNUSEDPARAM
 
-  // Widths of the DMA datapath
-  localparam int BEAT_W = $clog2(MAX_BURST);
-  localparam int BYTE_SEL_W = $clog2(AXI_DATA_W / 8);
-  localparam int WORD_ADDR_W = AXI_ADDR_W - BYTE_SEL_W;
-  localparam int PAGE_OFF_W = 12;
-  localparam int PAGE_W = AXI_ADDR_W - PAGE_OFF_W;
-  localparam int PAGE_WORD_W = PAGE_OFF_W - BYTE_SEL_W;
+  // Widths of the SPAD record set-up
   localparam int WORD_SEL_W = $clog2(DESC_WORDS);
   localparam int BEATS_W = BEAT_IDX_W + 1;
   localparam int TOTAL_W = BEATS_W + CHAN_W;
-  localparam int PENDING_W = 8;
 
-  // Frames in flight: one streaming, one awaiting its final descriptor
-  localparam int NUM_CTX = 2;
-  localparam int CTX_W = 1;
-  localparam int HDR_SLOTS = 2;
-  localparam int SLOT_W = 1;
+  // Sources of the two record streams
+  localparam dma_src_e SRC_RAW = SRC_STREAM0;
+  localparam dma_src_e SRC_RATE = SRC_STREAM1;
 
   // verilator lint_on UNUSEDPARAM
-
-  // Source of a burst's write data
-  typedef enum logic [2:0] {
-    SRC_CLEAR,
-    SRC_FINAL,
-    SRC_HDR,
-    SRC_RAW,
-    SRC_RATE
-  } dma_src_e;
-
-  // What a write response completes
-  typedef enum logic [1:0] {
-    RESP_CLEAR,
-    RESP_RECORD,
-    RESP_FINAL
-  } dma_resp_e;
-
-  // Write-data command, one per issued burst
-  typedef struct packed {
-    dma_src_e src;
-    logic [SLOT_W-1:0] sel;
-    logic [BEAT_W-1:0] len;
-  } dma_wcmd_t;
-
-  // One closed histogram burst
-  typedef struct packed {
-    logic [CTX_W-1:0] ctx;
-    logic [WORD_ADDR_W-1:0] addr;
-    logic [BEAT_W-1:0] len;
-  } dma_burst_t;
-
-  // Owner of one outstanding burst
-  typedef struct packed {
-    logic [CTX_W-1:0] ctx;
-    dma_resp_e kind;
-  } dma_tag_t;
 
   // Frame fields that go into the descriptor
   typedef struct packed {

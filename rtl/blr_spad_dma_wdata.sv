@@ -2,6 +2,7 @@
 
 module blr_spad_dma_wdata
   import blr_spad_pkg::*;
+  import blr_dma_ring_pkg::*;
   import blr_spad_dma_pkg::*;
 #(
     parameter int CMD_DEPTH = 8

@@ -6,6 +6,7 @@
 // are free, and each harness reads the signals it checks from this module.
 module blr_spad_dma_formal_env
   import blr_spad_pkg::*;
+  import blr_dma_ring_pkg::*;
   import blr_spad_dma_pkg::*;
   import blr_spad_dma_formal_pkg::*;
 #(

@@ -2,6 +2,7 @@
 
 package blr_spad_dma_formal_pkg;
   import blr_spad_pkg::*;
+  import blr_dma_ring_pkg::*;
   import blr_spad_dma_pkg::*;
 
   localparam int ENTRY_SEL_BITS = 4;

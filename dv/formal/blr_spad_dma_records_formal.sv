@@ -8,6 +8,7 @@
 // their final descriptors and the second final's response returns.
 module blr_spad_dma_records_formal
   import blr_spad_pkg::*;
+  import blr_dma_ring_pkg::*;
   import blr_spad_dma_pkg::*;
 #(
     parameter int CHANNELS = 1
@@ -48,10 +49,10 @@ module blr_spad_dma_records_formal
   logic aw_final;
   logic aw_ctx;
 
-  assign aw_ctx = u_env.u_dma.aw_ctx_r;
-  assign aw_record = (u_env.u_dma.aw_src_r == SRC_HDR) || (u_env.u_dma.aw_src_r == SRC_RAW)
-      || (u_env.u_dma.aw_src_r == SRC_RATE);
-  assign aw_final = u_env.u_dma.aw_src_r == SRC_FINAL;
+  assign aw_ctx = u_env.u_dma.u_ring.aw_ctx_r;
+  assign aw_record = (u_env.u_dma.u_ring.aw_src_r == SRC_HDR)
+      || (u_env.u_dma.u_ring.aw_src_r == SRC_RAW) || (u_env.u_dma.u_ring.aw_src_r == SRC_RATE);
+  assign aw_final = u_env.u_dma.u_ring.aw_src_r == SRC_FINAL;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -85,6 +86,6 @@ module blr_spad_dma_records_formal
 
   c_two_frames :
   cover property (@(posedge i_clk) i_rst_n && u_env.b_fire
-      && (u_env.u_dma.b_tag.kind == RESP_FINAL) && (u_env.ring_wr == 5'd1));
+      && (u_env.u_dma.u_ring.b_tag.kind == RESP_FINAL) && (u_env.ring_wr == 5'd1));
 
 endmodule

@@ -11,6 +11,7 @@
 // ties both to the burst's address.
 module blr_spad_dma_ring_formal
   import blr_spad_pkg::*;
+  import blr_dma_ring_pkg::*;
   import blr_spad_dma_pkg::*;
   import blr_spad_dma_formal_pkg::*;
 #(
@@ -64,11 +65,11 @@ module blr_spad_dma_ring_formal
   // Take descriptor writes and finals by their labels too, and prove the
   // labels against the addresses in the entry run only, which keeps the
   // addresses out of the other runs
-  assign aw_ctx = u_env.u_dma.aw_ctx_r;
+  assign aw_ctx = u_env.u_dma.u_ring.aw_ctx_r;
   assign aw_page = u_env.awaddr[AXI_ADDR_W-1:PAGE_OFF_W];
   assign ctx_page = entry_page(u_env.base_r, u_env.stride_r, index_r[aw_ctx]);
-  assign aw_desc = (u_env.u_dma.aw_src_r == SRC_CLEAR) || (u_env.u_dma.aw_src_r == SRC_FINAL);
-  assign aw_final = u_env.u_dma.aw_src_r == SRC_FINAL;
+  assign aw_desc = (u_env.u_dma.u_ring.aw_src_r == SRC_CLEAR) || (u_env.u_dma.u_ring.aw_src_r == SRC_FINAL);
+  assign aw_final = u_env.u_dma.u_ring.aw_src_r == SRC_FINAL;
   assign aw_desc_addr = (u_env.awaddr[PAGE_OFF_W-1:0] == PAGE_OFF_W'(DESC_OFF)) && (aw_page == ctx_page);
 
   always_comb begin
@@ -217,15 +218,15 @@ module blr_spad_dma_ring_formal
 
   assign on_bus = u_env.aw_count_r - u_env.b_count_r;
   assign claimed = claims_r - done_r;
-  assign aw_kind = (u_env.u_dma.aw_src_r == SRC_FINAL) ? RESP_FINAL
-      : (u_env.u_dma.aw_src_r == SRC_CLEAR) ? RESP_CLEAR : RESP_RECORD;
-  assign slots_full = 2'(u_env.u_dma.slot_full_r[0]) + 2'(u_env.u_dma.slot_full_r[1]);
-  assign slots_sent = 2'(u_env.u_dma.slot_sent_r[0]) + 2'(u_env.u_dma.slot_sent_r[1]);
+  assign aw_kind = (u_env.u_dma.u_ring.aw_src_r == SRC_FINAL) ? RESP_FINAL
+      : (u_env.u_dma.u_ring.aw_src_r == SRC_CLEAR) ? RESP_CLEAR : RESP_RECORD;
+  assign slots_full = 2'(u_env.u_dma.u_ring.slot_full_r[0]) + 2'(u_env.u_dma.u_ring.slot_full_r[1]);
+  assign slots_sent = 2'(u_env.u_dma.u_ring.slot_sent_r[0]) + 2'(u_env.u_dma.u_ring.slot_sent_r[1]);
 
   always_comb begin
     for (int j = 0; j < TAG_SLOTS; j++) begin
-      tag_at[j] = u_env.u_dma.u_tag_fifo.mem_r[2'(u_env.u_dma.u_tag_fifo.rd_ptr_r+2'(j))];
-      tag_queued[j] = 6'(j) < u_env.u_dma.u_tag_fifo.count_r;
+      tag_at[j] = u_env.u_dma.u_ring.u_tag_fifo.mem_r[2'(u_env.u_dma.u_ring.u_tag_fifo.rd_ptr_r+2'(j))];
+      tag_queued[j] = 6'(j) < u_env.u_dma.u_ring.u_tag_fifo.count_r;
       tag_on_bus[j] = SEQ_W'(j) < on_bus;
     end
     for (int c = 0; c < 2; c++) begin
@@ -246,7 +247,7 @@ module blr_spad_dma_ring_formal
       );
       clear_tags[c] = '0;
       for (int k = 0; k < 2; k++) begin
-        if (u_env.u_dma.slot_full_r[k] && !u_env.u_dma.slot_sent_r[k] && (u_env.u_dma.slot_ctx_r[k] == CTX_W'(c))) begin
+        if (u_env.u_dma.u_ring.slot_full_r[k] && !u_env.u_dma.u_ring.slot_sent_r[k] && (u_env.u_dma.u_ring.slot_ctx_r[k] == CTX_W'(c))) begin
           pending_sum[c] = pending_sum[c] + 1'b1;
         end
       end
@@ -264,46 +265,46 @@ module blr_spad_dma_ring_formal
   always_comb begin
     if (i_rst_n && !u_env.init_r) begin
       // Counts and queues
-      `RING_FACT(claims_r == u_env.u_dma.claim_idx_r);
+      `RING_FACT(claims_r == u_env.u_dma.u_ring.claim_idx_r);
       `RING_FACT(u_env.ring_wr == done_r);
       `RING_FACT(on_bus <= SEQ_W'(TAG_SLOTS));
-      `RING_FACT(u_env.u_dma.u_tag_fifo.count_r == 6'(on_bus) + 6'(u_env.u_dma.awvalid_r));
-      `RING_FACT(!u_env.u_dma.awvalid_r || (u_env.u_dma.aw_src_r <= SRC_RATE));
+      `RING_FACT(u_env.u_dma.u_ring.u_tag_fifo.count_r == 6'(on_bus) + 6'(u_env.u_dma.u_ring.awvalid_r));
+      `RING_FACT(!u_env.u_dma.u_ring.awvalid_r || (u_env.u_dma.u_ring.aw_src_r <= SRC_RATE));
       `RING_FACT(RING_IDX_W'(issued_r - done_r) <= claimed);
       `RING_FACT(claimed <= RING_IDX_W'(2));
-      `RING_FACT(u_env.u_dma.fin_ctx_r == (issued_r[0] ^ (u_env.u_dma.awvalid_r && aw_final)));
-      `RING_FACT(u_env.u_dma.busy_r == live_r);
+      `RING_FACT(u_env.u_dma.u_ring.fin_ctx_r == (issued_r[0] ^ (u_env.u_dma.u_ring.awvalid_r && aw_final)));
+      `RING_FACT(u_env.u_dma.u_ring.busy_r == live_r);
       `RING_FACT(
-          !u_env.u_dma.awvalid_r || ((tag_at[on_bus[1:0]].ctx == aw_ctx)
+          !u_env.u_dma.u_ring.awvalid_r || ((tag_at[on_bus[1:0]].ctx == aw_ctx)
           && (tag_at[on_bus[1:0]].kind == aw_kind)));
-      if (u_env.u_dma.awvalid_r && aw_final) begin
+      if (u_env.u_dma.u_ring.awvalid_r && aw_final) begin
         `RING_FACT(live_r[aw_ctx] && (index_r[aw_ctx] == issued_r) && (aw_ctx == issued_r[0]));
       end
 
       // Feed of the newest frame
-      if (u_env.u_dma.state_r != 2'd0) begin
+      if (u_env.u_dma.u_ring.state_r != 2'd0) begin
         `RING_FACT(
-            u_env.u_dma.busy_r[u_env.u_dma.feed_ctx_r] && !u_env.u_dma.fed_r[u_env.u_dma.feed_ctx_r]);
+            u_env.u_dma.u_ring.busy_r[u_env.u_dma.u_ring.feed_ctx_r] && !u_env.u_dma.u_ring.fed_r[u_env.u_dma.u_ring.feed_ctx_r]);
       end
       if (u_env.u_dma.u_raw.open_r || u_env.u_dma.u_rate.open_r) begin
-        `RING_FACT(u_env.u_dma.state_r == 2'd3);
+        `RING_FACT(u_env.u_dma.u_ring.state_r == 2'd3);
       end
-      if (u_env.u_dma.clear_pend_r) begin
+      if (u_env.u_dma.u_ring.clear_pend_r) begin
         `RING_FACT(
-            u_env.u_dma.busy_r[u_env.u_dma.feed_ctx_r] && !u_env.u_dma.clear_done_r[u_env.u_dma.feed_ctx_r]
-            && (clear_tags[u_env.u_dma.feed_ctx_r] == '0));
+            u_env.u_dma.u_ring.busy_r[u_env.u_dma.u_ring.feed_ctx_r] && !u_env.u_dma.u_ring.clear_done_r[u_env.u_dma.u_ring.feed_ctx_r]
+            && (clear_tags[u_env.u_dma.u_ring.feed_ctx_r] == '0));
       end
 
       // Header slots in ring order
       slot_rel = 1'b0;
       `RING_FACT(2'(u_env.u_dma.u_wdata.hdr_owed_r) == slots_sent);
       `RING_FACT(slots_sent <= slots_full);
-      `RING_FACT(u_env.u_dma.hdr_iss_r == (u_env.u_dma.u_wdata.done_slot_r + slots_sent[0]));
-      `RING_FACT(u_env.u_dma.hdr_wr_r == (u_env.u_dma.u_wdata.done_slot_r + slots_full[0]));
+      `RING_FACT(u_env.u_dma.u_ring.hdr_iss_r == (u_env.u_dma.u_wdata.done_slot_r + slots_sent[0]));
+      `RING_FACT(u_env.u_dma.u_ring.hdr_wr_r == (u_env.u_dma.u_wdata.done_slot_r + slots_full[0]));
       for (int k = 0; k < 2; k++) begin
         slot_rel = 1'(k) - u_env.u_dma.u_wdata.done_slot_r;
-        `RING_FACT(u_env.u_dma.slot_sent_r[k] == (2'(slot_rel) < slots_sent));
-        `RING_FACT(u_env.u_dma.slot_full_r[k] == (2'(slot_rel) < slots_full));
+        `RING_FACT(u_env.u_dma.u_ring.slot_sent_r[k] == (2'(slot_rel) < slots_sent));
+        `RING_FACT(u_env.u_dma.u_ring.slot_full_r[k] == (2'(slot_rel) < slots_full));
       end
 
       for (int c = 0; c < 2; c++) begin
@@ -319,8 +320,8 @@ module blr_spad_dma_ring_formal
             && (RING_IDX_W'(index_r[c] - done_r) < RING_IDX_W'(issued_r - done_r))));
         if (live_r[c]) begin
           `RING_FACT(
-              u_env.u_dma.final_sent_r[c] == (final_owed_r[c]
-              || (u_env.u_dma.awvalid_r && aw_final && (aw_ctx == 1'(c)))));
+              u_env.u_dma.u_ring.final_sent_r[c] == (final_owed_r[c]
+              || (u_env.u_dma.u_ring.awvalid_r && aw_final && (aw_ctx == 1'(c)))));
         end
         if (final_owed_r[c]) begin
           `RING_FACT(SEQ_W'(final_seq_r[c] - u_env.b_count_r) < on_bus);
@@ -341,20 +342,20 @@ module blr_spad_dma_ring_formal
         end
 
         // Responses each context owes
-        `RING_FACT(u_env.u_dma.pending_r[c] == pending_sum[c]);
-        `RING_FACT(live_r[c] || (u_env.u_dma.pending_r[c] == '0));
+        `RING_FACT(u_env.u_dma.u_ring.pending_r[c] == pending_sum[c]);
+        `RING_FACT(live_r[c] || (u_env.u_dma.u_ring.pending_r[c] == '0));
         `RING_FACT(clear_tags[c] <= 3'd1);
-        if (u_env.u_dma.clear_done_r[c]) begin
+        if (u_env.u_dma.u_ring.clear_done_r[c]) begin
           `RING_FACT(clear_tags[c] == '0);
         end
-        if (u_env.u_dma.fed_r[c] && live_r[c]) begin
+        if (u_env.u_dma.u_ring.fed_r[c] && live_r[c]) begin
           `RING_FACT(
-              u_env.u_dma.feed_ctx_r != 1'(c) || ((u_env.u_dma.state_r == 2'd0)
+              u_env.u_dma.u_ring.feed_ctx_r != 1'(c) || ((u_env.u_dma.u_ring.state_r == 2'd0)
               && !u_env.u_dma.u_raw.open_r && !u_env.u_dma.u_rate.open_r));
         end
-        if (u_env.u_dma.final_sent_r[c] && live_r[c]) begin
+        if (u_env.u_dma.u_ring.final_sent_r[c] && live_r[c]) begin
           `RING_FACT(
-              u_env.u_dma.fed_r[c] && (u_env.u_dma.pending_r[c] == '0) && u_env.u_dma.clear_done_r[c]);
+              u_env.u_dma.u_ring.fed_r[c] && (u_env.u_dma.u_ring.pending_r[c] == '0) && u_env.u_dma.u_ring.clear_done_r[c]);
         end
         if (final_owed_r[c] && owed_r[c]) begin
           `RING_FACT(
@@ -406,7 +407,7 @@ module blr_spad_dma_ring_formal
       if (u_env.claim) begin
         started_r <= 1'b1;
         loaded_r  <= 1'b0;
-      end else if (u_env.u_dma.load) begin
+      end else if (u_env.u_dma.u_ring.load) begin
         loaded_r <= 1'b1;
       end
     end
@@ -422,9 +423,9 @@ module blr_spad_dma_ring_formal
 
   always_comb begin
     for (int c = 0; c < 2; c++) begin
-      clear_sent[c] = !((u_env.u_dma.feed_ctx_r == 1'(c)) && ((u_env.u_dma.state_r == 2'd1)
-          || (u_env.u_dma.state_r == 2'd2) || u_env.u_dma.clear_pend_r))
-          && !(u_env.u_dma.awvalid_r && (u_env.u_dma.aw_src_r == SRC_CLEAR) && (aw_ctx == 1'(c)));
+      clear_sent[c] = !((u_env.u_dma.u_ring.feed_ctx_r == 1'(c)) && ((u_env.u_dma.u_ring.state_r == 2'd1)
+          || (u_env.u_dma.u_ring.state_r == 2'd2) || u_env.u_dma.u_ring.clear_pend_r))
+          && !(u_env.u_dma.u_ring.awvalid_r && (u_env.u_dma.u_ring.aw_src_r == SRC_CLEAR) && (aw_ctx == 1'(c)));
     end
   end
 
@@ -436,32 +437,32 @@ module blr_spad_dma_ring_formal
 
       // Placement of the newest frame
       if (started_r) begin
-        assert ((u_env.u_dma.base_r == u_env.base_r) && (u_env.u_dma.stride_r == u_env.stride_r));
-        assert (u_env.u_dma.entry_sel_r == newest[3:0]);
-        assert ((CHAN_W + 1)'(u_env.hdr_left_r + u_env.u_dma.hdr_count_r) == (CHAN_W + 1)'(CHANNELS));
-        assert (u_env.u_dma.hdr_count_r <= (CHAN_W + 1)'(CHANNELS));
-        assert (u_env.u_dma.feed_ctx_r == newest[0]);
+        assert ((u_env.u_dma.u_ring.base_r == u_env.base_r) && (u_env.u_dma.u_ring.stride_r == u_env.stride_r));
+        assert (u_env.u_dma.u_ring.entry_sel_r == newest[3:0]);
+        assert ((CHAN_W + 1)'(u_env.hdr_left_r + u_env.u_dma.u_ring.hdr_count_r) == (CHAN_W + 1)'(CHANNELS));
+        assert (u_env.u_dma.u_ring.hdr_count_r <= (CHAN_W + 1)'(CHANNELS));
+        assert (u_env.u_dma.u_ring.feed_ctx_r == newest[0]);
         assert (!live_r[newest[0]] || (index_r[newest[0]] == newest));
       end else begin
-        assert ((u_env.u_dma.state_r == 2'd0) && (live_r == '0) && !loaded_r && (u_env.hdr_left_r == '0));
+        assert ((u_env.u_dma.u_ring.state_r == 2'd0) && (live_r == '0) && !loaded_r && (u_env.hdr_left_r == '0));
       end
-      if (u_env.u_dma.state_r == 2'd2) begin
-        assert (u_env.u_dma.entry_page_nxt == newest_page);
+      if (u_env.u_dma.u_ring.state_r == 2'd2) begin
+        assert (u_env.u_dma.u_ring.entry_page_nxt == newest_page);
       end
-      if ((u_env.u_dma.state_r == 2'd1) || (u_env.u_dma.state_r == 2'd2)) begin
-        assert (!u_env.u_dma.clear_pend_r && (desc_count_r[u_env.u_dma.feed_ctx_r] == '0)
-            && !(u_env.u_dma.awvalid_r && (u_env.u_dma.aw_src_r == SRC_CLEAR)
-            && (aw_ctx == u_env.u_dma.feed_ctx_r)));
+      if ((u_env.u_dma.u_ring.state_r == 2'd1) || (u_env.u_dma.u_ring.state_r == 2'd2)) begin
+        assert (!u_env.u_dma.u_ring.clear_pend_r && (desc_count_r[u_env.u_dma.u_ring.feed_ctx_r] == '0)
+            && !(u_env.u_dma.u_ring.awvalid_r && (u_env.u_dma.u_ring.aw_src_r == SRC_CLEAR)
+            && (aw_ctx == u_env.u_dma.u_ring.feed_ctx_r)));
       end
-      assert (loaded_r == (started_r && (u_env.u_dma.state_r != 2'd1) && (u_env.u_dma.state_r != 2'd2)));
+      assert (loaded_r == (started_r && (u_env.u_dma.u_ring.state_r != 2'd1) && (u_env.u_dma.u_ring.state_r != 2'd2)));
       if (loaded_r) begin
-        assert (u_env.u_dma.entry_page_r == newest_page);
+        assert (u_env.u_dma.u_ring.entry_page_r == newest_page);
       end
 
       // Descriptor pages and the writes made to them
       for (int c = 0; c < 2; c++) begin
-        if (live_r[c] && ((u_env.u_dma.feed_ctx_r != 1'(c)) || loaded_r)) begin
-          assert (u_env.u_dma.desc_page_r[c] ==
+        if (live_r[c] && ((u_env.u_dma.u_ring.feed_ctx_r != 1'(c)) || loaded_r)) begin
+          assert (u_env.u_dma.u_ring.desc_page_r[c] ==
                   entry_page(u_env.base_r, u_env.stride_r, index_r[c]));
         end
         if (live_r[c]) begin
@@ -471,12 +472,12 @@ module blr_spad_dma_ring_formal
 
       // Bursts closing and queued in the packers
       if (u_env.u_dma.u_raw.close_valid_r) begin
-        assert ((u_env.u_dma.state_r == 2'd3) && (u_env.u_dma.u_raw.close_ctx_r == u_env.u_dma.feed_ctx_r)
+        assert ((u_env.u_dma.u_ring.state_r == 2'd3) && (u_env.u_dma.u_raw.close_ctx_r == u_env.u_dma.u_ring.feed_ctx_r)
             && (u_env.u_dma.u_raw.close_page_r >= PAGE_W'(AREA_PAGE))
             && (u_env.u_dma.u_raw.close_page_r < PAGE_W'(ENTRY_PAGES)));
       end
       if (u_env.u_dma.u_rate.close_valid_r) begin
-        assert ((u_env.u_dma.state_r == 2'd3) && (u_env.u_dma.u_rate.close_ctx_r == u_env.u_dma.feed_ctx_r)
+        assert ((u_env.u_dma.u_ring.state_r == 2'd3) && (u_env.u_dma.u_rate.close_ctx_r == u_env.u_dma.u_ring.feed_ctx_r)
             && (u_env.u_dma.u_rate.close_page_r >= PAGE_W'(AREA_PAGE))
             && (u_env.u_dma.u_rate.close_page_r < PAGE_W'(ENTRY_PAGES)));
       end
@@ -492,19 +493,19 @@ module blr_spad_dma_ring_formal
       end
 
       // Burst on the address channel
-      if (u_env.u_dma.awvalid_r) begin
+      if (u_env.u_dma.u_ring.awvalid_r) begin
         assert (live_r[aw_ctx] && (PAGE_W'(aw_page - ctx_page) < PAGE_W'(ENTRY_PAGES))
             && (aw_desc == aw_desc_addr));
       end
 
       // Header slots
       for (int k = 0; k < 2; k++) begin
-        if (u_env.u_dma.slot_full_r[k] && !u_env.u_dma.slot_sent_r[k]) begin
-          assert (live_r[u_env.u_dma.slot_ctx_r[k]]
-              && (u_env.u_dma.slot_addr_r[k][WORD_ADDR_W-1:PAGE_WORD_W] == entry_page(
-              u_env.base_r, u_env.stride_r, index_r[u_env.u_dma.slot_ctx_r[k]])) &&
-              (u_env.u_dma.slot_addr_r[k][PAGE_WORD_W-1:0] >= PAGE_WORD_W'(HDR_WORD_OFF)) &&
-              (u_env.u_dma.slot_addr_r[k][PAGE_WORD_W-1:0] <= PAGE_WORD_W'(HDR_WORD_LAST)));
+        if (u_env.u_dma.u_ring.slot_full_r[k] && !u_env.u_dma.u_ring.slot_sent_r[k]) begin
+          assert (live_r[u_env.u_dma.u_ring.slot_ctx_r[k]]
+              && (u_env.u_dma.u_ring.slot_addr_r[k][WORD_ADDR_W-1:PAGE_WORD_W] == entry_page(
+              u_env.base_r, u_env.stride_r, index_r[u_env.u_dma.u_ring.slot_ctx_r[k]])) &&
+              (u_env.u_dma.u_ring.slot_addr_r[k][PAGE_WORD_W-1:0] >= PAGE_WORD_W'(HDR_WORD_OFF)) &&
+              (u_env.u_dma.u_ring.slot_addr_r[k][PAGE_WORD_W-1:0] <= PAGE_WORD_W'(HDR_WORD_LAST)));
         end
       end
     end

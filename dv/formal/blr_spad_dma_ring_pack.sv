@@ -8,6 +8,7 @@
 // the write data are left out.
 module blr_spad_dma_pack
   import blr_spad_pkg::*;
+  import blr_dma_ring_pkg::*;
   import blr_spad_dma_pkg::*;
 #(
     parameter spad_beat_e KIND = BEAT_RAW,
