@@ -40,7 +40,11 @@ strobe merge from ``blr_csr_pkg``, which Bichir-LRP shares.
    * - ``blr_spad_detect``
      - background rate, moving sums, significance, peaks, the list of four, parabolic offsets, channel headers
    * - ``blr_spad_dma``
-     - ring, record packing, AXI4 bursts, frame-atomic completion, drops
+     - descriptor fields, stream totals and record offsets of the SPAD entry, around the shared ring and packers
+   * - ``blr_dma_ring``
+     - claims and drops, entry pages, contexts, header slots, address issue, responses, frame-atomic completion and RING_WR, shared with the chirped ranging engine (inside ``blr_spad_dma``)
+   * - ``blr_dma_stream``
+     - record stream packing into bursts within a 128-byte line, shared with the chirped ranging engine (inside ``blr_spad_dma_pack``)
    * - ``blr_dma_beats``
      - write-data command queue, beat sequencing of each burst and registered W channel shared with Bichir-LRP (inside ``blr_spad_dma``)
 
