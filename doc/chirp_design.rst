@@ -295,7 +295,7 @@ blr_chirp_dma
      - a frame claims its entry in a cycle with ``i_claim`` and ``o_claim_ready``; ``o_claim_drop`` in the same cycle drops it
    * - ``o_enable``
      - out
-     - the chain may advance: every beat and header offered in a cycle with ``o_enable`` high is taken
+     - the chain may advance: every beat and header offered in a cycle with ``o_enable`` high is taken; low while no frame is being fed
    * - ``i_beat_valid``, ``i_beat``, ``i_hdr_valid``, ``i_hdr``
      - in
      - from the echo unit
@@ -308,6 +308,13 @@ blr_chirp_dma
    * - ``o_axi_*``, ``i_axi_*``
      - 
      - the AXI4 write manager
+
+The DMA is built on the ring core ``blr_dma_ring`` and the stream packer
+``blr_dma_stream`` that it shares with the SPAD histogram processor. It feeds
+one frame at a time, so ``o_claim_ready`` rises only when the previous frame's
+last header has been taken. The FFT's waiting-job slot therefore stays unused,
+and every frame pays the chain's pipeline latency once, about ``N + 110``
+cycles.
 
 blr_chirp_csr
 ~~~~~~~~~~~~~
