@@ -201,6 +201,8 @@ SPAD_UNIT_RUNS := spad-unit-rate spad-unit-rate-banks spad-unit-rate-one
 # as all the other runs on eight jobs
 SPAD_FIRST_RUNS := $(addprefix spad-,$(SPAD_LONG_TESTS))
 RUN_NAMES := $(SPAD_FIRST_RUNS) $(RUN_NAMES) $(SPAD_UNIT_RUNS) $(filter-out $(SPAD_FIRST_RUNS),$(SPAD_RUN_NAMES))
+# The chirped ranging engine's runs join every test run
+RUN_NAMES += $(CHIRP_RUN_NAMES)
 
 include dv/cov/coverage.mk
 

@@ -107,3 +107,17 @@ CHIRP_UNIT_ARGS_frontend-c1 := -GNUM_CHANNELS=1
 CHIRP_UNIT_ARGS_frontend-c8 := -GNUM_CHANNELS=8
 CHIRP_UNIT_ARGS_dma-two := -GNUM_CHANNELS=2 -GN_MAX=1024
 CHIRP_UNIT_ARGS_dma-one := -GNUM_CHANNELS=1 -GN_MAX=256
+
+# The chirp runs of every test run: unit runs at small sizes and the top-level runs outside
+# CHIRP_LONG_TESTS
+CHIRP_UNIT_RUNS := chirp-unit-fft-4096x1 chirp-unit-fft-1024x2 chirp-unit-frontend chirp-unit-frontend-c1 \
+  chirp-unit-accum-c2 chirp-unit-accum-c1 chirp-unit-echo chirp-unit-dma-two chirp-unit-dma-one
+CHIRP_RUN_NAMES := $(CHIRP_UNIT_RUNS) $(addprefix chirp-,$(filter-out $(CHIRP_LONG_TESTS), \
+  $(CHIRP_TOP_TESTS) $(CHIRP_PORT_TESTS) $(CHIRP_PERF_TESTS)))
+
+.PHONY: test-chirp
+
+test-chirp: test-chirp-model
+	@rm -rf $(addprefix $(RUNS)/,$(CHIRP_RUN_NAMES))
+	@$(MAKE) --no-print-directory $(addprefix $(RUNS)/,$(addsuffix /status,$(CHIRP_RUN_NAMES)))
+	@$(CHECK_RESULTS) $(addprefix $(RUNS)/,$(CHIRP_RUN_NAMES))
