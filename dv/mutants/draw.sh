@@ -3,6 +3,7 @@
 #
 # Usage: dv/mutants/draw.sh                  first draw, 30 rows
 #        dv/mutants/draw.sh --spad            first draw of the SPAD histogram processor, 30 rows
+#        dv/mutants/draw.sh --chirp           first draw of the chirped ranging engine, 30 rows
 #        dv/mutants/draw.sh --add UNIT CLASS  one more row for UNIT, CLASS control or data
 #        dv/mutants/draw.sh --add UNIT CLASS FILE  the same, drawn from FILE only (a module the unit now shares)
 #        dv/mutants/draw.sh --list UNIT       candidate lines of UNIT
@@ -43,8 +44,21 @@ spad_units=(
   "spad_banks  blr_spad_banks.sv,blr_ram_1p.sv   1 2 spad-basic"
   "spad_rate   blr_spad_rate.sv,blr_spad_rate_scan.sv,blr_spad_rate_div.sv,blr_spad_rate_stats.sv,blr_spad_rate_beats.sv 2 3 spad-unit-rate"
   "spad_detect blr_spad_detect.sv,blr_spad_detect_div.sv,blr_spad_detect_window.sv,blr_spad_detect_sig.sv,blr_spad_detect_peak.sv,blr_spad_detect_finish.sv 2 3 spad-widths"
-  "spad_dma    blr_spad_dma.sv,blr_spad_dma_pack.sv,blr_spad_dma_wdata.sv 2 1 spad-bus_error"
+  "spad_dma    blr_spad_dma.sv,blr_spad_dma_pack.sv,blr_spad_dma_wdata.sv,blr_dma_ring.sv,blr_dma_stream.sv 2 1 spad-bus_error"
   "spad_csr    blr_spad_csr.sv,blr_spad_csr_check.sv 2 2 spad-check_rules"
+)
+
+# Units of the chirped ranging engine, drawn once with --chirp
+chirp_units=(
+  "chirp_nco   blr_chirp_nco.sv,blr_chirp_cordic.sv   2 1 chirp-unit-frontend"
+  "chirp_mix   blr_chirp_mix.sv                       1 2 chirp-unit-frontend"
+  "chirp_cic   blr_chirp_cic.sv                       1 2 chirp-unit-frontend"
+  "chirp_fir   blr_chirp_fir.sv                       1 2 chirp-unit-frontend"
+  "chirp_accum blr_chirp_accum.sv,blr_chirp_banks.sv  2 2 chirp-unit-accum-c2"
+  "chirp_fft   blr_chirp_fft.sv,blr_chirp_fft_window.sv,blr_chirp_fft_stage.sv,blr_chirp_fft_delay.sv,blr_chirp_fft_twiddle.sv 2 2 chirp-unit-fft-1024x2"
+  "chirp_echo  blr_chirp_echo.sv,blr_chirp_echo_power.sv,blr_chirp_echo_float.sv,blr_chirp_echo_keep.sv,blr_chirp_echo_finish.sv,blr_chirp_echo_add.sv,blr_chirp_echo_lzc.sv 2 2 chirp-unit-echo"
+  "chirp_dma   blr_chirp_dma.sv,blr_chirp_dma_wdata.sv 2 1 chirp-unit-dma"
+  "chirp_csr   blr_chirp_csr.sv,blr_chirp_csr_check.sv 2 1 chirp-check_rules"
 )
 
 # Endless bytes from a named seed, for shuf --random-source
@@ -210,7 +224,7 @@ draw_rows() {
 # Find the row of a unit
 unit_row() {
   local row
-  for row in "${units[@]}" "${spad_units[@]}"; do
+  for row in "${units[@]}" "${spad_units[@]}" "${chirp_units[@]}"; do
     if [[ $(awk '{print $1}' <<<"$row") == "$1" ]]; then
       echo "$row"
       return 0
@@ -271,6 +285,26 @@ if [[ ${1:-} == --spad ]]; then
     next=$((next + data))
   done
   echo "draw: $(awk -F'\t' '$2 ~ /^spad_/' "$table" | wc -l) SPAD rows written"
+  exit 0
+fi
+
+if [[ ${1:-} == --chirp ]]; then
+  [[ -f $table ]] || { echo "draw: no table yet, run without --chirp first" >&2; exit 1; }
+  if awk -F'\t' '$2 ~ /^chirp_/ {found = 1} END {exit !found}' "$table" "$removed" 2>/dev/null; then
+    echo "draw: the chirp rows are drawn already, kept as drawn (use --add for more)"
+    exit 0
+  fi
+  next=$(cat "$table" "$removed" 2>/dev/null |
+    awk -F'\t' '/^m[0-9]/ {sub(/^m/, "", $1); if ($1 + 0 > n) n = $1 + 0} END {print n + 1}')
+  echo "draw: appending the chirp rows from m$next"
+  for row in "${chirp_units[@]}"; do
+    read -r unit files control data test <<<"$row"
+    draw_rows "$unit" "$files" control "$control" "$test" "$unit-control" "$next" >>"$table"
+    next=$((next + control))
+    draw_rows "$unit" "$files" data "$data" "$test" "$unit-data" "$next" >>"$table"
+    next=$((next + data))
+  done
+  echo "draw: $(awk -F'\t' '$2 ~ /^chirp_/' "$table" | wc -l) chirp rows written"
   exit 0
 fi
 

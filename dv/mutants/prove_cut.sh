@@ -1,22 +1,18 @@
 #!/usr/bin/env bash
-# Prove the SPAD rows whose full miter is too large, on cut miters
+# Prove the SPAD row whose full miter is too large, on a cut miter
 #
 # Usage: dv/mutants/prove_cut.sh
-# Each fault is applied to a fresh copy of its module, and the RAMs (m53) or the
-# write-data path (m65) are cut out of both copies. The m53 miter feeds both
-# copies one free read-data input and asserts that both drive the same RAM
-# ports in every cycle, so the proof holds for any RAM of any depth. The m65
-# miter lets the select of raw and rate commands differ, and the write-data
-# lemma proves that path blind to that select; the write-data outputs depend
-# only on its own registers, so the two proofs together cover the full DMA.
-# ABC dprove decides each in build/mutants/equiv/cut. Only "Networks are
-# equivalent" passes.
+# The fault is applied to a fresh copy of its module, and the RAMs (m53) are
+# cut out of both copies. The miter feeds both copies one free read-data input
+# and asserts that both drive the same RAM ports in every cycle, so the proof
+# holds for any RAM of any depth. ABC dprove decides it in
+# build/mutants/equiv/cut. Only "Networks are equivalent" passes.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cut=$root/dv/mutants/equiv/cut
 out=$root/build/mutants/equiv/cut
-mkdir -p "$out/m53" "$out/m65" "$out/lemma"
+mkdir -p "$out/m53"
 rtl=$root/rtl
 mapfile -t sources < <(sed -e '/^\s*$/d' -e "s|^|$rtl/|" "$rtl/blr_spad.f")
 status=0
@@ -78,15 +74,5 @@ perl "$cut/banks_cut.pl" blr_spad_banks blr_spad_banks_cut <"$rtl/blr_spad_banks
 perl "$cut/banks_cut.pl" blr_spad_banks_mutant blr_spad_banks_mutant_cut <"$out/m53/mutant.sv" >"$out/m53/mutant_cut.sv"
 prove "$out/m53" blr_spad_banks_cut_miter "$out/m53/gold_cut.sv" "$out/m53/mutant_cut.sv" \
   "$cut/blr_spad_banks_cut_miter.sv"
-
-# m65, write-data path cut out of the DMA, then the write-data lemma
-mutate m65 "$out/m65/mutant.sv"
-python3 "$cut/dma_cut.py" blr_spad_dma blr_spad_dma_cut "$rtl/blr_spad_dma.sv" \
-  "$rtl/blr_spad_dma_wdata.sv" "$out/m65/gold_cut.sv" >/dev/null
-python3 "$cut/dma_cut.py" blr_spad_dma_mutant blr_spad_dma_mutant_cut "$out/m65/mutant.sv" \
-  "$rtl/blr_spad_dma_wdata.sv" "$out/m65/mutant_cut.sv" >/dev/null
-prove "$out/m65" blr_spad_dma_cut_miter "$out/m65/gold_cut.sv" "$out/m65/mutant_cut.sv" \
-  "$cut/blr_spad_dma_cut_miter.sv"
-prove "$out/lemma" blr_spad_dma_wdata_sel_miter "$cut/blr_spad_dma_wdata_sel_miter.sv"
 
 exit $status
