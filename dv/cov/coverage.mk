@@ -157,7 +157,8 @@ build/coverage/runs/%/status:
 # build and the macro models are left out, because coverage is counted on the
 # shipped RTL. Of the SPAD runs only those listed above run, because together
 # they reach every SPAD cover point and the figures well above the target.
-COV_RUN_DIRS = $(addprefix $(COV_RUNS)/,$(filter-out m10-% m10perf-% fmtm10-% fmtmacro-% spad-%,$(RUN_NAMES)) \
+# The chirped ranging engine is not measured yet.
+COV_RUN_DIRS = $(addprefix $(COV_RUNS)/,$(filter-out m10-% m10perf-% fmtm10-% fmtmacro-% spad-% chirp-%,$(RUN_NAMES)) \
   $(addprefix spad-,$(SPAD_COV_TESTS)))
 
 .PHONY: coverage coverage-models coverage-runs coverage-report
