@@ -379,14 +379,14 @@ flops).
      - N_MAX x 16 bits
      - 2
    * - FFT delay of stage 12
-     - 2,048 words, two per address (1,024 x 174 bits, read and written on alternate cycles)
+     - 2,048 words, two per address (1,024 x 182 bits, read and written on alternate cycles)
      - 5
    * - FFT delays of stages 7 to 11
-     - 64 to 1,024 words of 2 x (31 + s) bits and a valid bit, behind ``blr_ram_1r1w``
+     - 64 to 1,024 words of 2 x (33 + s) bits and a valid bit, behind ``blr_ram_1r1w``
      - 62 register files of 64 x 64
    * - FFT delays of stages 1 to 6
      - 1 to 32 words
-     - flops (4,611 bits)
+     - flops (4,863 bits)
 
 In all, 71 one-port macros of 2,048 x 39 and 62 register files of 64 x 64 at
 eight channels and N_MAX = 4,096.

@@ -2,9 +2,9 @@ Chirped ranging engine design review
 ====================================
 
 The plan of the block was reviewed before design work by a reviewer who had
-no part in it, working concrete cases through it (CR1 to CR5). Two more faults
+no part in it, working concrete cases through it (CR1 to CR5). Three more faults
 of the plan came to light while the specification was written and the
-reference model was tested against NumPy (CR6 and CR7). Each row gives the
+reference model was tested against NumPy (CR6 to CR8). Each row gives the
 failing case, its severity, the fix now in the specification or the reason for
 none, and the test or run that covers it. The names are runs of ``make test``
 unless another target is named.
@@ -21,7 +21,7 @@ unless another target is named.
    * - CR1
      - The FFT rounding at the input LSB swamped the weaker bins of a record that uses few of its bits. At N = 1,024, D = 16, one sweep and one noise-free 100-LSB target, the twiddle roundings left an error of about 28 LSB^2 in every bin, so a far bin holding ADC quantization noise was off by about 140 against an allowance near 9.
      - high
-     - The accumulator measures each record's headroom while it writes the last sweep. The FFT shifts the record left by it and carries four guard fraction bits, and the echo unit takes twice the shift out of every float's exponent exactly.
+     - The accumulator measures each record's headroom while it writes the last sweep. The FFT shifts the record left by it and carries six guard fraction bits (CR8), and the echo unit takes twice the shift out of every float's exponent exactly.
      - ``chirp-dynamic_range``, the accuracy check of every profile in ``chirp-basic`` and ``chirp-every_size``, ``chirp-unit-fft`` (headroom 0 and large), and the model self-test on the 100-LSB record at 1 and 256 sweeps (``make test-model``)
    * - CR2
      - A smaller N right after a larger one made two frames meet in the FFT. Frame ``f`` at N = 4,096 and frame ``f + 1`` at N = 256 read back to back, and the short frame's bins reached the echo unit while the long frame's last channel was still in stage 12.
@@ -53,3 +53,8 @@ unless another target is named.
      - low
      - The reset set has a DC gain of exactly 7/8 and a magnitude sum of 1.97. The check is unchanged.
      - ``chirp-registers`` (the reset configuration passes the check and runs), ``chirp-check_rules``
+   * - CR8
+     - Four guard fraction bits, as first specified, missed the power accuracy target by up to 1.7 times on a full-scale impulse under the last coefficients of a Blackman-Harris window, where the windowed record keeps only about 15 bits.
+     - medium
+     - Six guard fraction bits, which meet the target on that record with a margin of more than three.
+     - the model self-tests against NumPy float64 (``make test-model``), ``chirp-unit-fft`` (impulses under the window)

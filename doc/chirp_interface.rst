@@ -309,10 +309,12 @@ WIN[i] (``i = 0`` to ``N_MAX - 1``) are unsigned Q1.15 coefficients, 0 to
 WIN[m x N_MAX / N]`` when WIN_EN is set and 32,768 when it is clear. For each
 component ``x`` of ``A[m]``::
 
-    xw[m] = ((x << h) x w_m + 2^10) >> 11          (30 bits signed)
+    xw[m] = ((x << h) x w_m + 2^8) >> 9            (32 bits signed)
 
-``xw`` is in units of ``2^-4`` of the shifted record, so the FFT carries four
-guard fraction bits.
+``xw`` is in units of ``2^-6`` of the shifted record, so the FFT carries six
+guard fraction bits. Four guard bits miss the power accuracy target (below) by
+up to 1.7 times on a full-scale impulse under the last coefficients of a
+Blackman-Harris window, and six meet it with a margin of more than three.
 
 FFT
 ~~~
@@ -338,8 +340,8 @@ and on a 1-LSB echo beside a 2,000-LSB echo, and 24 fraction bits meet it with a
 margin of more than ten. The table ``TWIDDLE_COS`` holds ``TC(0)`` to ``TC(1,024)``,
 and ``TS(k) = TC(1,024 - k)`` for ``k <= 1,024``, ``TC(k) = -TC(2,048 - k)``
 and ``TS(k) = TC(k - 1,024)`` above. The output is ``X[k] = b[k]`` in natural
-order. Every component after stage ``s`` fits ``31 + s`` bits signed, so the
-output has ``31 + L`` bits (43 at ``N = 4,096``) and cannot overflow. The
+order. Every component after stage ``s`` fits ``33 + s`` bits signed, so the
+output has ``33 + L`` bits (45 at ``N = 4,096``) and cannot overflow. The
 twiddles of ``j = 0`` and ``j = M/4`` are exact, so those products may be
 skipped.
 
@@ -348,7 +350,7 @@ Power, profile and noise
 
 For bins ``k = 0`` to ``N/2 - 1`` the power is the exact integer ``P[k] =
 Xr^2 + Xi^2``. Its profile value is the IEEE-754 binary32 number nearest to
-``P[k] x 2^-(2h + 8)``, ties to even (``+0.0`` for zero), which is the power of
+``P[k] x 2^-(2h + 12)``, ties to even (``+0.0`` for zero), which is the power of
 the unshifted record in squared record units. The bins from ``N/2`` up are
 negative beat frequencies and are not written.
 
@@ -361,7 +363,7 @@ scale.
 
 Over the noise window BG_LO to BG_HI (``L = BG_HI - BG_LO + 1`` bins) the
 block sums ``S = P[BG_LO] + ... + P[BG_HI]`` exactly. The channel's noise
-mean is the binary32 number nearest to ``S / (L x 2^(2h + 8))``, ties to even.
+mean is the binary32 number nearest to ``S / (L x 2^(2h + 12))``, ties to even.
 
 Echoes
 ~~~~~~

@@ -18,17 +18,17 @@ module blr_chirp_echo_power
     output logic                          o_busy
 );
 
-  // Magnitudes of 43 bits in limbs of 16, 16 and 11 bits, so every product is at most 16 x 16
+  // Magnitudes of 45 bits in three limbs of 15 bits, so every product is at most 15 x 15
   localparam int MAG_W = FFT_OUT_W;
   localparam int POWER_OUT_W = 2 * FFT_OUT_W;
-  localparam int LIMB_W = 16;
+  localparam int LIMB_W = (MAG_W + 2) / 3;
   localparam int TOP_LIMB_W = MAG_W - 2 * LIMB_W;
   localparam int ABS_PARTS = 2;
   localparam int SUM_PARTS = 3;
   localparam int LAT = ABS_PARTS + 2 + SUM_PARTS;
 
-  if (TOP_LIMB_W < 1 || TOP_LIMB_W > LIMB_W) begin : g_width_check
-    $error("blr_chirp_echo_power expects components of 33 to 48 bits");
+  if (LIMB_W > 16 || TOP_LIMB_W < 1) begin : g_width_check
+    $error("blr_chirp_echo_power expects components of 3 to 48 bits");
   end
 
   typedef struct packed {
@@ -138,7 +138,7 @@ module blr_chirp_echo_power
   end
 
   // Lay each square out as three rows that do not overlap within a row:
-  // x^2 = p00 + 2^32 p11 + 2^64 p22 + 2^17 p01 + 2^49 p12 + 2^33 p02
+  // x^2 = p00 + 2^30 p11 + 2^60 p22 + 2^16 p01 + 2^46 p12 + 2^31 p02
   always_comb begin
     rows[0] = {re_sq_r.p22, re_sq_r.p11, re_sq_r.p00};
     rows[1] = POWER_OUT_W'({re_sq_r.p12, re_sq_r.p01, {(LIMB_W + 1) {1'b0}}});
@@ -167,7 +167,7 @@ module blr_chirp_echo_power
     end
   end
 
-  // Add the last two rows. The carry-save rows are kept modulo 2^86, which holds the power, so
+  // Add the last two rows. The carry-save rows are kept modulo 2^90, which holds the power, so
   // the carry out means nothing.
   blr_chirp_echo_add #(
       .WIDTH(POWER_OUT_W),

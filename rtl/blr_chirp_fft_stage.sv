@@ -30,6 +30,9 @@ module blr_chirp_fft_stage
   localparam int GROUP_INDEX_W = (STAGE > 1) ? STAGE - 1 : 1;
   localparam int TWIDDLE_LAT = (STAGE <= 2) ? 2 : 6;
   localparam int LINE_W = 2 * OUT_W + 1;
+  localparam int SUM_W = OUT_W + 1;
+  localparam int SUM_LOW_W = SUM_W / 2;
+  localparam int SUM_HIGH_W = SUM_W - SUM_LOW_W;
 
   // Sample tag through the twiddle pipeline
   typedef struct packed {
@@ -68,16 +71,32 @@ module blr_chirp_fft_stage
   logic delayed_valid;
   logic bypass;
   logic butterfly;
-  logic signed [OUT_W:0] sum_re;
-  logic signed [OUT_W:0] sum_im;
-  logic signed [OUT_W:0] diff_re;
-  logic signed [OUT_W:0] diff_im;
+  logic signed [SUM_W-1:0] sum_re;
+  logic signed [SUM_W-1:0] sum_im;
+  logic signed [SUM_W-1:0] diff_re;
+  logic signed [SUM_W-1:0] diff_im;
   logic first_wait_r;
   logic [LOG_N_W-1:0] first_log_n_r;
   logic out_valid_nxt;
   logic out_first_nxt;
   logic signed [OUT_W-1:0] out_re_nxt;
   logic signed [OUT_W-1:0] out_im_nxt;
+
+  // Add or subtract in two halves
+  // The high half is formed for both carries of the low half in parallel, so that no carry
+  // ripples across the whole word of up to 46 bits.
+  function automatic logic [SUM_W-1:0] halves(input logic [SUM_W-1:0] a, input logic [SUM_W-1:0] b,
+                                              input logic subtract);
+    logic [SUM_W-1:0] operand;
+    logic [SUM_LOW_W:0] low;
+    logic [SUM_HIGH_W-1:0] high;
+    logic [SUM_HIGH_W-1:0] high_carry;
+    operand = subtract ? ~b : b;
+    low = {1'b0, a[SUM_LOW_W-1:0]} + {1'b0, operand[SUM_LOW_W-1:0]} + (SUM_LOW_W + 1)'(subtract);
+    high = a[SUM_W-1:SUM_LOW_W] + operand[SUM_W-1:SUM_LOW_W];
+    high_carry = a[SUM_W-1:SUM_LOW_W] + operand[SUM_W-1:SUM_LOW_W] + 1'b1;
+    halves = {low[SUM_LOW_W] ? high_carry : high, low[SUM_LOW_W-1:0]};
+  endfunction
 
   // Count samples from each frame's first, so that a frame of any size starts a group
   assign position = i_first ? '0 : count_r;
@@ -175,10 +194,10 @@ module blr_chirp_fft_stage
   assign butterfly = tag_valid && tag.active && tag.lower;
 
   // Butterfly of the delayed upper half u and the product t
-  assign sum_re = (OUT_W + 1)'(delay_out.re) + (OUT_W + 1)'(t_re);
-  assign sum_im = (OUT_W + 1)'(delay_out.im) + (OUT_W + 1)'(t_im);
-  assign diff_re = (OUT_W + 1)'(delay_out.re) - (OUT_W + 1)'(t_re);
-  assign diff_im = (OUT_W + 1)'(delay_out.im) - (OUT_W + 1)'(t_im);
+  assign sum_re = halves(SUM_W'(delay_out.re), SUM_W'(t_re), 1'b0);
+  assign sum_im = halves(SUM_W'(delay_out.im), SUM_W'(t_im), 1'b0);
+  assign diff_re = halves(SUM_W'(delay_out.re), SUM_W'(t_re), 1'b1);
+  assign diff_im = halves(SUM_W'(delay_out.im), SUM_W'(t_im), 1'b1);
 
   // Send u + t now and u - t through the line, or store an upper half and send the line out,
   // or pass a smaller frame by
@@ -263,6 +282,14 @@ module blr_chirp_fft_stage
       (sum_im[OUT_W] == sum_im[OUT_W-1]) && (diff_re[OUT_W] == diff_re[OUT_W-1]) &&
       (diff_im[OUT_W] == diff_im[OUT_W-1]))
   else $error("stage %0d: butterfly overflows %0d bits", STAGE, OUT_W);
+
+  a_halves_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_enable && butterfly |-> (sum_re == SUM_W'(delay_out.re) + SUM_W'(t_re)) &&
+      (sum_im == SUM_W'(delay_out.im) + SUM_W'(t_im)) &&
+      (diff_re == SUM_W'(delay_out.re) - SUM_W'(t_re)) &&
+      (diff_im == SUM_W'(delay_out.im) - SUM_W'(t_im)))
+  else $error("stage %0d: butterfly halves differ from the whole sum", STAGE);
 `endif
 
 endmodule

@@ -40,7 +40,21 @@ module blr_chirp_fft_twiddle
   end
 
   if (TRIVIAL) begin : g_trivial
+    localparam int NEG_LOW_W = OUT_W / 2;
+    localparam int NEG_HIGH_W = OUT_W - NEG_LOW_W;
+
     logic turn_r;
+
+    // Negate in two halves, the high half formed for both carries of the low half in parallel
+    function automatic logic [OUT_W-1:0] negate(input logic [OUT_W-1:0] value);
+      logic [OUT_W-1:0] flipped;
+      logic [NEG_LOW_W:0] low;
+      logic [NEG_HIGH_W-1:0] high_carry;
+      flipped = ~value;
+      low = {1'b0, flipped[NEG_LOW_W-1:0]} + 1'b1;
+      high_carry = flipped[OUT_W-1:NEG_LOW_W] + 1'b1;
+      negate = {low[NEG_LOW_W] ? high_carry : flipped[OUT_W-1:NEG_LOW_W], low[NEG_LOW_W-1:0]};
+    endfunction
 
     // Turn by -i at j = 1 of stage 2
     always_ff @(posedge i_clk) begin
@@ -53,7 +67,7 @@ module blr_chirp_fft_twiddle
       if (i_enable) begin
         if (apply_r && turn_r) begin
           o_re <= OUT_W'(im_r);
-          o_im <= -OUT_W'(re_r);
+          o_im <= negate(OUT_W'(re_r));
         end else begin
           o_re <= OUT_W'(re_r);
           o_im <= OUT_W'(im_r);
@@ -82,6 +96,17 @@ module blr_chirp_fft_twiddle
     localparam int ONE = 1 << TWIDDLE_SHIFT;
     localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(1) <<< (TWIDDLE_SHIFT - 1);
 
+    // Halves of the wide adds, with the rounding constant above the low half of a chunk sum
+    localparam int DATA_LOW_W = DATA_W / 2;
+    localparam int DATA_HIGH_W = DATA_W - DATA_LOW_W;
+    localparam int SUM_LOW_W = SUM_W / 2;
+    localparam int SUM_HIGH_W = SUM_W - SUM_LOW_W;
+    localparam logic [SUM_HIGH_W-1:0] ROUND_HIGH = SUM_HIGH_W'(ROUND >>> SUM_LOW_W);
+
+    if (SUM_LOW_W >= TWIDDLE_SHIFT) begin : g_round_check
+      $error("blr_chirp_fft_twiddle: the rounding constant must lie above the low half");
+    end
+
     logic upper;
     logic [GROUP_INDEX_W-1:0] cos_step;
     logic [GROUP_INDEX_W-1:0] sin_step;
@@ -96,6 +121,35 @@ module blr_chirp_fft_twiddle
     logic [CHUNKS-1:0][SUM_W-1:0] sum_im_r;
     logic signed [FULL_W-1:0] full_re;
     logic signed [FULL_W-1:0] full_im;
+
+    // Add in two halves, the high half formed for both carries of the low half in parallel
+    function automatic logic [DATA_W-1:0] data_halves(input logic [DATA_W-1:0] a,
+                                                      input logic [DATA_W-1:0] b);
+      logic [DATA_LOW_W:0] low;
+      logic [DATA_HIGH_W-1:0] high;
+      logic [DATA_HIGH_W-1:0] high_carry;
+      low = {1'b0, a[DATA_LOW_W-1:0]} + {1'b0, b[DATA_LOW_W-1:0]};
+      high = a[DATA_W-1:DATA_LOW_W] + b[DATA_W-1:DATA_LOW_W];
+      high_carry = a[DATA_W-1:DATA_LOW_W] + b[DATA_W-1:DATA_LOW_W] + 1'b1;
+      data_halves = {low[DATA_LOW_W] ? high_carry : high, low[DATA_LOW_W-1:0]};
+    endfunction
+
+    // Add or subtract chunk sums in two halves likewise, with the rounding constant if asked
+    function automatic logic [SUM_W-1:0] sum_halves(input logic [SUM_W-1:0] a,
+                                                    input logic [SUM_W-1:0] b, input logic subtract,
+                                                    input logic round);
+      logic [SUM_W-1:0] operand;
+      logic [SUM_HIGH_W-1:0] offset;
+      logic [SUM_LOW_W:0] low;
+      logic [SUM_HIGH_W-1:0] high;
+      logic [SUM_HIGH_W-1:0] high_carry;
+      operand = subtract ? ~b : b;
+      offset = round ? ROUND_HIGH : '0;
+      low = {1'b0, a[SUM_LOW_W-1:0]} + {1'b0, operand[SUM_LOW_W-1:0]} + (SUM_LOW_W + 1)'(subtract);
+      high = a[SUM_W-1:SUM_LOW_W] + operand[SUM_W-1:SUM_LOW_W] + offset;
+      high_carry = a[SUM_W-1:SUM_LOW_W] + operand[SUM_W-1:SUM_LOW_W] + offset + 1'b1;
+      sum_halves = {low[SUM_LOW_W] ? high_carry : high, low[SUM_LOW_W-1:0]};
+    endfunction
 
     // Read the quarter table, whose last entry is the only one with the top index bit set
     function automatic logic [COS_W-1:0] quarter(input logic [TABLE_W-1:0] table_index);
@@ -136,7 +190,7 @@ module blr_chirp_fft_twiddle
           coef_r[1] <= COEF_W'(sin_r) - COEF_W'(cos_r);
           coef_r[2] <= COEF_W'(sin_r) + COEF_W'(cos_r);
         end
-        data_r[0] <= DATA_W'(re_r) + DATA_W'(im_r);
+        data_r[0] <= data_halves(DATA_W'(re_r), DATA_W'(im_r));
         data_r[1] <= DATA_W'(im_r);
         data_r[2] <= DATA_W'(re_r);
       end
@@ -166,16 +220,12 @@ module blr_chirp_fft_twiddle
     always_ff @(posedge i_clk) begin
       if (i_enable) begin
         for (int chunk = 0; chunk < CHUNKS; chunk++) begin
-          sum_re_r[chunk] <= SUM_W'($signed(
-              prod_r[0][chunk]
-          )) + SUM_W'($signed(
-              prod_r[1][chunk]
-          )) + ((chunk == 0) ? ROUND : '0);
-          sum_im_r[chunk] <= SUM_W'($signed(
-              prod_r[0][chunk]
-          )) - SUM_W'($signed(
-              prod_r[2][chunk]
-          )) + ((chunk == 0) ? ROUND : '0);
+          sum_re_r[chunk] <= sum_halves(
+              SUM_W'($signed(prod_r[0][chunk])), SUM_W'($signed(prod_r[1][chunk])), 1'b0, chunk == 0
+          );
+          sum_im_r[chunk] <= sum_halves(
+              SUM_W'($signed(prod_r[0][chunk])), SUM_W'($signed(prod_r[2][chunk])), 1'b1, chunk == 0
+          );
         end
       end
     end
@@ -210,11 +260,11 @@ module blr_chirp_fft_twiddle
 
         always_ff @(posedge i_clk) begin
           if (i_enable) begin
-            high_re_r <= (g_carry[step-1].high_re >>> CHUNK_W) + $signed(
-                g_carry[step-1].rest_re[step]
+            high_re_r <= sum_halves(
+                g_carry[step-1].high_re >>> CHUNK_W, g_carry[step-1].rest_re[step], 1'b0, 1'b0
             );
-            high_im_r <= (g_carry[step-1].high_im >>> CHUNK_W) + $signed(
-                g_carry[step-1].rest_im[step]
+            high_im_r <= sum_halves(
+                g_carry[step-1].high_im >>> CHUNK_W, g_carry[step-1].rest_im[step], 1'b0, 1'b0
             );
             low_re_r <= g_carry[step-1].low_re |
                 (LOW_W'(g_carry[step-1].high_re[CHUNK_W-1:0]) << (CHUNK_W * (step - 1)));

@@ -64,8 +64,8 @@ package blr_chirp_pkg;
   // Window and transform
   localparam int WIN_W = 16;
   localparam int WIN_ONE = 32768;
-  localparam int WIN_SHIFT = 11;
-  localparam int GUARD_W = 4;
+  localparam int WIN_SHIFT = 9;
+  localparam int GUARD_W = 6;
   localparam int FFT_IN_W = ACC_W + GUARD_W;
   localparam int TWIDDLE_W = 26;
   localparam int TWIDDLE_SHIFT = 24;

@@ -12,7 +12,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 import chirp_model as model
 
 CLOCK_NS = 10
-FFT_OUT_W = 43
+FFT_OUT_W = model.fft_out_width(model.LOG_N_MAX_MAX)
 COMP_MAX = (1 << (FFT_OUT_W - 1)) - 1
 COMP_MIN = -(1 << (FFT_OUT_W - 1))
 COMP_MASK = (1 << FFT_OUT_W) - 1
