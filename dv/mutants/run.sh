@@ -166,8 +166,12 @@ run_test() {
 # Elaborate the copy of the block that a row changes
 build_check() {
   local dir=$1 id=$2
-  if [[ $(field "$id" unit) == spad_* ]]; then
+  local unit
+  unit=$(field "$id" unit)
+  if [[ $unit == spad_* ]]; then
     (cd "$root" && slang -q --top blr_spad_top -F "$dir/rtl/blr_spad.f")
+  elif [[ $unit == chirp_* ]]; then
+    (cd "$root" && slang -q --top blr_chirp_top -F "$dir/rtl/blr_chirp.f")
   else
     (cd "$root" && slang -q --top blr_top -F "$dir/rtl/blr.f")
   fi

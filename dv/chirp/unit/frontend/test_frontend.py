@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, First, ReadOnly, RisingEdge
 
 import chirp_model as model
 
@@ -19,6 +19,13 @@ FIR_COEF_W = 18
 CLIP_W = 32
 DEC_W = 18
 FRAME_TIMEOUT = 200_000
+
+
+async def wait_edge(dut, edge, what, cycles=FRAME_TIMEOUT):
+    """Wait for an edge, and fail the test when it has not come within cycles clock cycles."""
+    limit = ClockCycles(dut.clk, cycles)
+    if await First(edge, limit) is limit:
+        assert False, f"watchdog: no {what} within {cycles} cycles"
 
 
 def hash32(value):
@@ -198,7 +205,7 @@ class Frontend:
         self.apply(frames[0])
         dut.run.value = 1
         for i, frame in enumerate(frames):
-            await RisingEdge(dut.boundary)
+            await wait_edge(dut, RisingEdge(dut.boundary), f"boundary of frame {i}")
             await ReadOnly()
             frame.boundary = int(dut.cycle.value)
             dut._log.info("frame %d: boundary at cycle %d, R = %d, %d sweeps", i, frame.boundary,
@@ -214,7 +221,7 @@ class Frontend:
 
     async def wait_boundary(self, frame):
         dut = self.dut
-        await RisingEdge(dut.boundary)
+        await wait_edge(dut, RisingEdge(dut.boundary), "frame boundary")
         await ReadOnly()
         frame.boundary = int(dut.cycle.value)
         dut._log.info("boundary at cycle %d, R = %d, %d sweeps", frame.boundary,
@@ -519,7 +526,7 @@ async def test_run_during_drain(dut):
     dut.run.value = 1
     await fe.wait_boundary(first)
     dut.run.value = 0
-    await FallingEdge(dut.tx_en)
+    await wait_edge(dut, FallingEdge(dut.tx_en), "end of the first frame's transmission")
     await RisingEdge(dut.clk)
     fe.apply(second)
     dut.run.value = 1
