@@ -106,7 +106,9 @@ Reset
 While ``i_rst_n`` is low, ``o_dac`` is mid-scale (0x2000), ``o_tx_en`` and
 ``o_sweep`` are low, every ready output is low, the AXI manager drives no
 valid, ADC samples are ignored and every register returns to its reset value.
-This holds from the first cycle of reset. A reset in mid-frame abandons every
+The ready outputs and the AXI manager's valid are low from the first cycle of
+reset. ``o_dac``, ``o_tx_en`` and ``o_sweep`` are registered, so they take
+their reset values from the cycle after the first reset edge. A reset in mid-frame abandons every
 frame in flight, with no further memory writes. The memory subordinate must be
 reset with the block, as AXI requires of an interface. RAM contents are never
 relied on after reset, the window table included: the window applies only
