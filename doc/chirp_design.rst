@@ -382,7 +382,7 @@ flops).
      - 2,048 words, two per address (1,024 x 182 bits, read and written on alternate cycles)
      - 5
    * - FFT delays of stages 7 to 11
-     - 64 to 1,024 words of 2 x (33 + s) bits and a valid bit, behind ``blr_ram_1r1w``
+     - 64 to 1,024 words of 2 x (33 + s) bits and a valid bit, behind ``blr_ram_1r1w``, in banks of at most 256 words (128 at stage 9) with their own address registers
      - 62 register files of 64 x 64
    * - FFT delays of stages 1 to 6
      - 1 to 32 words

@@ -20,6 +20,10 @@ module blr_chirp_fft_delay #(
   // Lines in between use the register-file macros, which read and write in every cycle.
   localparam int SHIFT_MAX_DEPTH = 4;
   localparam int PAIR_MIN_DEPTH = 2048;
+  // Register-file lines of this depth or more are split into at least two banks of at most this
+  // depth, each with its own address registers. Address copies that load on every enabled cycle
+  // are the same in every stage, so synthesis merges them into one high-fanout counter.
+  localparam int BANK_MAX_DEPTH = 256;
   localparam bit USE_SHIFT = DEPTH <= SHIFT_MAX_DEPTH;
   localparam bit USE_PAIR = DEPTH >= PAIR_MIN_DEPTH;
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -172,23 +176,32 @@ module blr_chirp_fft_delay #(
 `endif
 
     end else begin : g_dual
+      localparam int BANKS = (DEPTH > BANK_MAX_DEPTH) ? DEPTH / BANK_MAX_DEPTH :
+          (DEPTH == BANK_MAX_DEPTH) ? 2 : 1;
+      localparam int BANK_DEPTH = DEPTH / BANKS;
+      localparam int BANK_ADDR_W = $clog2(BANK_DEPTH);
+      localparam int BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+      localparam logic [PTR_W-1:0] RD_RESET = PTR_W'(2);
+      localparam logic [PTR_W-1:0] WR_RESET = PTR_W'(DEPTH - 1);
+
       logic [WIDTH-1:0] wr_data_r;
       logic [WIDTH-1:0] ram_rd_data;
       logic [WIDTH-1:0] hold_r;
+      logic [PTR_W-1:0] rd_next;
+      logic [BANKS-1:0] rd_sel;
+      logic [BANKS-1:0] wr_sel;
+      logic [BANKS-1:0] rd_last_sel_r;
+      logic [BANKS-1:0][WIDTH-1:0] bank_rd_data;
 
-      logic [PTR_W-1:0] rd_addr_r;
-      logic [PTR_W-1:0] wr_addr_r;
+      function automatic logic [BANK_W-1:0] bank_of(input logic [PTR_W-1:0] addr);
+        return (BANKS > 1) ? BANK_W'(addr >> BANK_ADDR_W) : BANK_W'(0);
+      endfunction
 
       // Write the word of the previous position, and read the word needed two positions later
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          rd_addr_r <= PTR_W'(2);
-          wr_addr_r <= PTR_W'(DEPTH - 1);
-        end else if (i_enable) begin
-          rd_addr_r <= rd_addr_r + 1'b1;
-          wr_addr_r <= wr_addr_r + 1'b1;
-        end
-      end
+      // The write address trails the pointer by one and the read address leads it by two. Every
+      // bank keeps its own registered copies of both, loaded from the pointer, because pointer
+      // bits that drive macro pins as well as their own increment miss the clock.
+      assign rd_next = ptr_r + PTR_W'(3);
 
       always_ff @(posedge i_clk) begin
         if (i_enable) begin
@@ -196,18 +209,78 @@ module blr_chirp_fft_delay #(
         end
       end
 
-      blr_ram_1r1w #(
-          .WIDTH(WIDTH),
-          .DEPTH(DEPTH)
-      ) u_ram (
-          .i_clk    (i_clk),
-          .i_rd_en  (i_enable),
-          .i_rd_addr(rd_addr_r),
-          .o_rd_data(ram_rd_data),
-          .i_wr_en  (i_enable),
-          .i_wr_addr(wr_addr_r),
-          .i_wr_data(wr_data_r)
-      );
+      for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+        logic rd_sel_r;
+        logic wr_sel_r;
+        logic [BANK_ADDR_W-1:0] rd_addr_r;
+        logic [BANK_ADDR_W-1:0] wr_addr_r;
+        logic rd_en;
+        logic wr_en;
+
+        // Select the bank of the next read and write
+        always_ff @(posedge i_clk) begin
+          if (!i_rst_n) begin
+            rd_sel_r <= bank_of(RD_RESET) == BANK_W'(bank);
+            wr_sel_r <= bank_of(WR_RESET) == BANK_W'(bank);
+          end else if (i_enable) begin
+            rd_sel_r <= bank_of(rd_next) == BANK_W'(bank);
+            wr_sel_r <= bank_of(ptr_r) == BANK_W'(bank);
+          end
+        end
+
+        // Load the addresses only for accesses to this bank
+        always_ff @(posedge i_clk) begin
+          if (!i_rst_n) begin
+            rd_addr_r <= BANK_ADDR_W'(RD_RESET);
+          end else if (i_enable && bank_of(rd_next) == BANK_W'(bank)) begin
+            rd_addr_r <= BANK_ADDR_W'(rd_next);
+          end
+        end
+
+        always_ff @(posedge i_clk) begin
+          if (!i_rst_n) begin
+            wr_addr_r <= BANK_ADDR_W'(WR_RESET);
+          end else if (i_enable && bank_of(ptr_r) == BANK_W'(bank)) begin
+            wr_addr_r <= BANK_ADDR_W'(ptr_r);
+          end
+        end
+
+        assign rd_sel[bank] = rd_sel_r;
+        assign wr_sel[bank] = wr_sel_r;
+        assign rd_en = i_enable && rd_sel_r;
+        assign wr_en = i_enable && wr_sel_r;
+
+        blr_ram_1r1w #(
+            .WIDTH(WIDTH),
+            .DEPTH(BANK_DEPTH)
+        ) u_ram (
+            .i_clk    (i_clk),
+            .i_rd_en  (rd_en),
+            .i_rd_addr(rd_addr_r),
+            .o_rd_data(bank_rd_data[bank]),
+            .i_wr_en  (wr_en),
+            .i_wr_addr(wr_addr_r),
+            .i_wr_data(wr_data_r)
+        );
+      end
+
+      // Remember the bank read for the output mux
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          rd_last_sel_r <= '0;
+        end else if (i_enable) begin
+          rd_last_sel_r <= rd_sel;
+        end
+      end
+
+      always_comb begin
+        ram_rd_data = '0;
+        for (int bank = 0; bank < BANKS; bank++) begin
+          if (rd_last_sel_r[bank]) begin
+            ram_rd_data = ram_rd_data | bank_rd_data[bank];
+          end
+        end
+      end
 
       // Take the read data in the cycle after the read, held or not
       always_ff @(posedge i_clk) begin
@@ -236,6 +309,10 @@ module blr_chirp_fft_delay #(
           $fatal(1, "blr_chirp_fft_delay: a RAM line needs a power-of-two DEPTH of at least 8");
         end
       end
+
+      a_bank_one_hot :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(rd_sel) && $onehot(wr_sel))
+      else $error("blr_chirp_fft_delay: bank selects not one-hot");
 `endif
     end
   end
