@@ -32,8 +32,8 @@ DEC_W = 18
 ACC_W = 26
 HEADROOM_MAX = ACC_W - 1
 WIN_ONE = 32768
-WIN_SHIFT = 11
-GUARD_W = 4
+WIN_SHIFT = 9
+GUARD_W = 6
 FFT_IN_W = ACC_W + GUARD_W
 TWIDDLE_SHIFT = 24
 TWIDDLE_W = 26
@@ -319,7 +319,7 @@ def window_coefficient(win_table, m, n, n_max):
 
 
 def window_input(record, h, win_table, n_max):
-    """FFT input xw[m] in natural order, 30 bits signed per component."""
+    """FFT input xw[m] in natural order, 32 bits signed per component."""
     n = len(record)
     assert n <= n_max and n_max % n == 0
     half = 1 << (WIN_SHIFT - 1)

@@ -103,7 +103,7 @@ def xw_power(record, win_table, n_max):
     xw = cm.window_input(record, h, win_table, n_max)
     n = len(xw)
     spec = np.fft.fft(np.array([complex(a, b) for a, b in xw]))
-    return (spec.real ** 2 + spec.imag ** 2)[:n // 2] * 2.0 ** (-2 * h - 8)
+    return (spec.real ** 2 + spec.imag ** 2)[:n // 2] * 2.0 ** (-2 * h - 12)
 
 
 def power_target_ratio(record, win_table, n_max, fft=cm.fft_fixed):
@@ -386,10 +386,10 @@ def test_window_input():
     out = cm.window_input(rec, 3, table, n_max)
     for m in (0, 1, 100, 255):
         w = min(table[4 * m], 32768)
-        assert out[m][0] == ((rec[m][0] << 3) * w + 1024) >> 11
-        assert out[m][1] == ((rec[m][1] << 3) * w + 1024) >> 11
+        assert out[m][0] == ((rec[m][0] << 3) * w + 256) >> 9
+        assert out[m][1] == ((rec[m][1] << 3) * w + 256) >> 9
     full = cm.window_input([(-(1 << 25), (1 << 25) - 1)], 0, None, 1)
-    assert full == [(-(1 << 29), (1 << 29) - 16)]
+    assert full == [(-(1 << 31), (1 << 31) - 64)]
 
 
 def fft_error_bound(xw):
@@ -406,8 +406,8 @@ def fft_error_bound(xw):
 def test_fft_against_numpy(log_n):
     n = 1 << log_n
     rng = np.random.default_rng(log_n)
-    re_ = rng.integers(-(1 << 29), 1 << 29, n)
-    im_ = rng.integers(-(1 << 29), 1 << 29, n)
+    re_ = rng.integers(-(1 << 31), 1 << 31, n, dtype=np.int64)
+    im_ = rng.integers(-(1 << 31), 1 << 31, n, dtype=np.int64)
     xw = [(int(a), int(b)) for a, b in zip(re_, im_)]
     out = cm.fft_fixed(xw)
     ref = np.fft.fft(re_.astype(float) + 1j * im_.astype(float))
@@ -424,20 +424,20 @@ def test_fft_against_numpy(log_n):
 def test_fft_extremes_fit():
     # A full-scale constant and a full-scale tone reach the output bound without overflow
     n = 4096
-    for xw in ([(-(1 << 29), -(1 << 29))] * n,
-               [((1 << 29) - 1, -(1 << 29))] * n,
-               [(round(((1 << 29) - 1) * math.cos(2 * math.pi * 5 * m / n)),
-                 round(((1 << 29) - 1) * math.sin(2 * math.pi * 5 * m / n))) for m in range(n)]):
+    for xw in ([(-(1 << 31), -(1 << 31))] * n,
+               [((1 << 31) - 1, -(1 << 31))] * n,
+               [(round(((1 << 31) - 1) * math.cos(2 * math.pi * 5 * m / n)),
+                 round(((1 << 31) - 1) * math.sin(2 * math.pi * 5 * m / n))) for m in range(n)]):
         out = cm.fft_fixed(xw)
         peak = max(max(abs(a), abs(b)) for a, b in out)
-        assert peak < 1 << 42
+        assert peak < 1 << 44
 
 
 def test_fft_impulse():
     n = 512
     for pos in (0, 1, 77, n - 1):
         xw = [(0, 0)] * n
-        xw[pos] = (1 << 28, -(1 << 27))
+        xw[pos] = (1 << 30, -(1 << 29))
         out = cm.fft_fixed(xw)
         ref = np.fft.fft(np.array([complex(*v) for v in xw]))
         assert max(abs(complex(*o) - r) for o, r in zip(out, ref)) <= fft_error_bound(xw)
@@ -487,7 +487,7 @@ def random_records():
 
 def test_fft_variant_is_the_model():
     rng = random.Random(14)
-    xw = [(rng.randint(-(1 << 29), 1 << 29), rng.randint(-(1 << 29), 1 << 29))
+    xw = [(rng.randint(-(1 << 31), (1 << 31) - 1), rng.randint(-(1 << 31), (1 << 31) - 1))
           for _ in range(1024)]
     assert fft_variant(xw, cm.TWIDDLE_SHIFT) == cm.fft_fixed(xw)
 
@@ -515,6 +515,46 @@ def test_power_target_misses_at_16_bits(cr1_records, window):
         worst = max(worst, ratio)
     print(f"power target {window} at 16 fraction bits: worst error / allowance {worst:.3g}")
     assert worst > 1.0
+
+
+def guard_ratio(record, win_table, n_max, guard):
+    # Worst error / allowance of the profile with guard fraction bits in place of the
+    # specification's, window rounding and profile scale following them
+    n = len(record)
+    h = cm.headroom(record)
+    shift = cm.WIN_SHIFT + cm.GUARD_W - guard
+    xw = []
+    for m, (a, b) in enumerate(record):
+        w = cm.window_coefficient(win_table, m, n, n_max)
+        xw.append((((a << h) * w + (1 << (shift - 1))) >> shift,
+                   ((b << h) * w + (1 << (shift - 1))) >> shift))
+    if guard == cm.GUARD_W:
+        assert xw == cm.window_input(record, h, win_table, n_max)
+    power = cm.powers(cm.fft_fixed(xw))
+    got = np.array([cm.float32_value(cm.float32_bits(p, 2 * h + 2 * guard)) for p in power])
+    spec = np.fft.fft(np.array([complex(a, b) for a, b in xw]))
+    ref = (spec.real ** 2 + spec.imag ** 2)[:n // 2] * 2.0 ** (-2 * h - 2 * guard)
+    allowance = 1e-4 * ref + 1e-10 * ref.max()
+    return float(np.max(np.abs(got - ref) / allowance))
+
+
+@pytest.mark.parametrize("log_n", [10, 12])
+def test_power_target_impulse_guard_bits(log_n):
+    # Check the impulse under the last window coefficients (2 in Q1.15), whose small xw
+    # makes the FFT rounding large beside it. Four guard bits miss, six meet it by three.
+    n = 1 << log_n
+    win = cm.blackman_harris_table(n)
+    assert cm.GUARD_W == 6 and cm.WIN_SHIFT == 9
+    for pos in (n - 1, n - 2):
+        for value in (((1 << 25) - 1, 0), (-(1 << 25), 0), (0, (1 << 25) - 1)):
+            record = [(0, 0)] * n
+            record[pos] = value
+            six = guard_ratio(record, win, n, 6)
+            four = guard_ratio(record, win, n, 4)
+            print(f"impulse N={n} m={pos} {value} w={win[pos]}: worst error / allowance "
+                  f"{six:.3f} at six guard bits, {four:.3f} at four")
+            assert six <= 1 / 3
+            assert four > 1.0
 
 
 def test_weak_target_listed(cr1_records):
@@ -586,7 +626,7 @@ def test_float32_large_and_rational():
         length = rng.randrange(1, 2048)
         h = rng.randrange(0, 26)
         got = cm.noise_mean_bits(s, length, h)
-        assert got == f32_reference(Fraction(s, length << (2 * h + 8)))
+        assert got == f32_reference(Fraction(s, length << (2 * h + 12)))
     # Exact ties of a rational: 3 x (2^24 + 1) / 3 rounds to even
     assert cm.float32_of_fraction(3 * ((1 << 24) + 1), 3) == cm.float32_bits((1 << 24) + 1, 0)
     assert cm.float32_bits(0, 8) == 0
@@ -659,7 +699,7 @@ def test_echo_list_rules():
     assert cm.echo_list(P2, 9, 12, k_eq, 0)["count"] == 0
     assert cm.echo_list(P2, 9, 12, k_eq - 1, 0)["count"] == 1
     echo = cm.echo_list(P2, 9, 12, 1, 2)["echoes"][0]
-    assert echo["pos"] == 640 and echo["power"] == cm.float32_bits(200, 12)
+    assert echo["pos"] == 640 and echo["power"] == cm.float32_bits(200, 16)
 
 
 # ---------------------------------------------------------------------------

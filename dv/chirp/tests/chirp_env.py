@@ -1005,7 +1005,12 @@ class ChirpBench:
     async def finish_run(self, plan=None, counters=True, transmit=True, consume=True):
         """After a stop: wait for idle, check every entry, the counters and the port rules."""
         plan = plan or self.runs[-1]
-        status = await self.wait_idle()
+        # Wait out the frames still to come before the idle limit starts
+        last = plan.truncated if plan.truncated is not None else len(plan.frames) - 1
+        remaining = 0
+        if plan.play_start is not None:
+            remaining = max(0, plan.play_start + plan.frames[last].end - self.cycle())
+        status = await self.wait_idle(limit=400000 + remaining)
         if consume:
             await self.consume()
         else:
@@ -1101,7 +1106,7 @@ def numpy_powers(record, cfg, win_table, n_max):
     xw = cm.window_input(record, h, win_table if cfg.win_en else None, n_max)
     x = np.array([complex(re, im) for re, im in xw])
     spectrum = np.fft.fft(x)
-    return (np.abs(spectrum) ** 2)[:n // 2] * 2.0 ** -(2 * h + 8)
+    return (np.abs(spectrum) ** 2)[:n // 2] * 2.0 ** -(2 * h + 2 * cm.GUARD_W)
 
 
 def float_of_bits(bits):

@@ -114,7 +114,7 @@ async def test_dynamic_range(dut):
     scene = target_scene(bench, cfg, targets)
     await run_and_check(bench, [cfg] * 2, scene)
     for frame in written(bench):
-        worst = check_accuracy(bench, frame, power=False)
+        worst = check_accuracy(bench, frame)
         bench.log.info("frame %d: worst power error %.2f of the allowance", frame.number, worst)
         for c in range(bench.channels):
             echoes = listed(bench, frame, c)
@@ -144,7 +144,9 @@ async def test_every_size(dut):
     await bench.finish_run(plan)
     assert len(bench.entries) == len(cfgs), f"{len(bench.entries)} entries for {len(cfgs)} frames"
     for frame in written(bench):
-        check_accuracy(bench, frame, power=False)
+        worst = check_accuracy(bench, frame)
+        bench.log.info("frame %d (N %d): worst power error %.3f of the allowance", frame.number, frame.cfg.n,
+                       worst)
     bench.assert_no_errors()
 
 

@@ -14,7 +14,7 @@ import chirp_model as cm
 
 CLOCK_NS = 10
 ACC_W = 26
-FFT_OUT_W = 43
+FFT_OUT_W = cm.fft_out_width(cm.LOG_N_MAX_MAX)
 MAX_CHANNELS = 8
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
@@ -120,6 +120,42 @@ def tone_record(n, bin_value, amplitude):
              round(amplitude * math.sin(2 * math.pi * bin_value * m / n))) for m in range(n)]
 
 
+def rounding_bound(exact, xw, log_n):
+    """Per-bin bound on |fixed FFT of xw - DFT of exact|, where exact is the
+    windowed record in float64 and xw the rounded FFT input.
+
+    The error is carried through the stages as magnitudes: the window rounding
+    |xw - x| at the input, then at every butterfly the bound of u plus that of v,
+    the twiddle's own error times |v| and half an LSB per component of product
+    rounding, which exact twiddles (j = 0 and j = M/4) do not add."""
+    n = 1 << log_n
+    xw = np.array([complex(a, b) for a, b in xw])
+    order = [cm.bitrev(i, log_n) for i in range(n)]
+    value = exact[order]
+    bound = np.abs(xw - exact)[order]
+    half_lsb = 0.5 * math.sqrt(2)
+    for s in range(1, log_n + 1):
+        m = 1 << s
+        half = m >> 1
+        k = np.array([j * (cm.TWIDDLE_N // m) for j in range(half)])
+        tc = np.array([cm.TWIDDLE_TC[i] for i in k], dtype=float)
+        ts = np.array([cm.TWIDDLE_TS[i] for i in k], dtype=float)
+        w = np.exp(-2j * np.pi * k / cm.TWIDDLE_N)
+        w_error = np.abs((tc - 1j * ts) / 2.0 ** cm.TWIDDLE_SHIFT - w)
+        exact_twiddle = (np.abs(tc) + np.abs(ts) == 2.0 ** cm.TWIDDLE_SHIFT) & \
+            ((tc == 0) | (ts == 0))
+        rounding = np.where(exact_twiddle, 0.0, half_lsb)
+        value = value.reshape(n // m, 2, half)
+        bound = bound.reshape(n // m, 2, half)
+        u, v = value[:, 0, :], value[:, 1, :] * w
+        eu, ev = bound[:, 0, :], bound[:, 1, :]
+        grown = eu + ev + w_error * (np.abs(value[:, 1, :]) + ev) + rounding
+        value = np.concatenate([u + v, u - v], axis=1).reshape(n)
+        bound = np.concatenate([grown, grown], axis=1).reshape(n)
+    # Allow for the float64 rounding of the reference itself
+    return bound + 1e-12 * np.max(np.abs(value)) * log_n + 1e-9
+
+
 def random_table(rng, n_max):
     table = [rng.randrange(0, 32769) for _ in range(n_max)]
     for i in rng.sample(range(n_max), 8):
@@ -142,6 +178,7 @@ class FftBench:
         self.frames = []
         self.log_start = 0
         self.stats = []
+        self.bound_use = 0.0
 
     async def start(self, stall_pct=0, hold_max=0):
         dut = self.dut
@@ -212,7 +249,16 @@ class FftBench:
         await FallingEdge(self.dut.clk)
         self.dut.job_push.value = 0
 
+    def sizes(self, *wanted):
+        # Clip sizes to the supported 256 to N_MAX, so a small N_MAX repeats a size
+        clipped = [min(max(log_n, 8), self.log_n_max) for log_n in wanted]
+        if clipped != list(wanted):
+            self.dut._log.info(f"sizes 2^{list(wanted)} clipped to 2^{clipped} at N_MAX "
+                               f"{self.n_max}")
+        return clipped
+
     def new_frame(self, log_n, kinds=None, records=None, **kw):
+        assert 8 <= log_n <= self.log_n_max, f"N = 2^{log_n} outside 256 to N_MAX"
         n = 1 << log_n
         if records is None:
             kinds = kinds or ["mid"] * self.channels
@@ -311,7 +357,8 @@ class FftBench:
         assert pos == len(bins), f"{len(bins) - pos} bins beyond the jobs"
         assert worst_ratio <= 1.0, f"power target missed by {worst_ratio:.3g}"
         log.info(f"check: {len(frames)} jobs, {pos} bins bit-exact to the model and within the "
-                 f"NumPy bounds; worst power error / allowance {worst_ratio:.3g}")
+                 f"rounding bounds of NumPy (largest use {self.bound_use:.3f}); worst power "
+                 f"error / allowance {worst_ratio:.3g}")
 
     def dump_case(self, frame, c, bins, start, spectrum):
         # Write the failing channel's stimulus and both spectra for a short report
@@ -340,28 +387,30 @@ class FftBench:
                          dtype=float) / 32768
         else:
             w = np.ones(n)
-        x = np.array([complex(a, b) for a, b in rec]) * w * 2.0 ** (h + 4)
+        x = np.array([complex(a, b) for a, b in rec]) * w * 2.0 ** (h + cm.GUARD_W)
         ref = np.fft.fft(x)
         got = np.array([complex(a, b) for a, b in spectrum])
-        norm = math.sqrt(float(np.sum(np.abs(x) ** 2)))
-        bound = (2 * math.sqrt(n * frame.log_n) + math.sqrt(n)
-                 + 4e-5 * 2.0 ** (16 - cm.TWIDDLE_SHIFT) * math.sqrt(frame.log_n) * norm)
-        err = float(np.max(np.abs(got - ref)))
-        assert err <= bound, (f"job {frame.num} channel {c}: NumPy error {err:.4g} above "
-                              f"{bound:.4g}")
-        # A record whose every non-zero sample sits where the window is below 1/64 is
-        # shrunk to a few bits of xw, and the rounding of the FFT then exceeds the
-        # target's allowance, so only the bounds above apply to it
-        nonzero = [m for m, v in enumerate(rec) if v != (0, 0)]
-        if frame.win_en and nonzero and all(w[m] < 1 / 64 for m in nonzero):
-            self.dut._log.info(f"job {frame.num} channel {c}: record only under window "
-                               f"coefficients below 1/64, power target not asserted")
-            return 0.0
         xw = cm.window_input(rec, h, self.win_table if frame.win_en else None, self.n_max)
+        bound = rounding_bound(x, xw, frame.log_n)
+        err = np.abs(got - ref)
+        worst = int(np.argmax(err / bound))
+        assert err[worst] <= bound[worst], (
+            f"job {frame.num} channel {c}: bin {worst} NumPy error {err[worst]:.4g} above "
+            f"its rounding bound {bound[worst]:.4g}")
+        self.bound_use = max(self.bound_use, float(err[worst] / bound[worst]))
+        # Skip the power target for a record that sits only under coefficients 0 and 1.
+        # Its xw is near 2^15, where the FFT rounding exceeds the allowance (an impulse
+        # of 1 under a coefficient of 1 misses by 1.7 at N = 4,096), and the smallest
+        # Blackman-Harris coefficient is 2.
+        nonzero = [m for m, v in enumerate(rec) if v != (0, 0)]
+        if frame.win_en and nonzero and all(w[m] < 2 / 32768 for m in nonzero):
+            self.dut._log.info(f"job {frame.num} channel {c}: record only under window "
+                               f"coefficients 0 and 1, power target not asserted")
+            return 0.0
         ref_xw = np.fft.fft(np.array([complex(a, b) for a, b in xw]))
-        scale = 2.0 ** (-2 * h - 8)
+        scale = 2.0 ** (-2 * h - 2 * cm.GUARD_W)
         p_ref = (np.abs(ref_xw[:n // 2]) ** 2) * scale
-        p_got = np.array([cm.float32_value(cm.float32_bits(a * a + b * b, 2 * h + 8))
+        p_got = np.array([cm.float32_value(cm.float32_bits(a * a + b * b, 2 * h + 2 * cm.GUARD_W))
                           for a, b in spectrum[:n // 2]])
         if p_ref.max() == 0:
             assert not p_got.any()
@@ -435,8 +484,9 @@ async def test_enable_holds(dut):
     bench = FftBench(dut)
     await bench.start(stall_pct=8, hold_max=24)
     await bench.load_window(random_table(bench.rng, bench.n_max))
+    sizes = bench.sizes(8, bench.log_n_max - 1, bench.log_n_max, 9)
     frames = [bench.new_frame(log_n, ["mid", "full"], win_en=bench.rng.randrange(2))
-              for log_n in (8, bench.log_n_max - 1, bench.log_n_max, 9)]
+              for log_n in sizes]
     await bench.run(frames)
 
 
@@ -464,9 +514,10 @@ async def test_size_decrease(dut):
     await bench.start()
     await bench.load_window(cm.blackman_harris_table(bench.n_max))
     top = bench.log_n_max
+    below, = bench.sizes(top - 1)
     frames = [bench.new_frame(top, ["full", "mid"], win_en=1),
               bench.new_frame(8, ["mid", "full"], win_en=1),
-              bench.new_frame(top - 1, ["mid"], win_en=0),
+              bench.new_frame(below, ["mid"], win_en=0),
               bench.new_frame(8, ["one"], win_en=1),
               bench.new_frame(top, ["mid"], win_en=1)]
     await bench.run(frames)
@@ -483,6 +534,7 @@ async def test_size_decrease_with_holds(dut):
     await bench.start(stall_pct=5, hold_max=40)
     await bench.load_window(random_table(bench.rng, bench.n_max))
     top = bench.log_n_max
+    second, = bench.sizes(9)
     frames = [bench.new_frame(top, ["mid"], win_en=1), bench.new_frame(8, ["mid"], win_en=1),
-              bench.new_frame(9, ["full"], win_en=0)]
+              bench.new_frame(second, ["full"], win_en=0)]
     await bench.run(frames)
