@@ -22,7 +22,7 @@ unless another target is named.
      - The FFT rounding at the input LSB swamped the weaker bins of a record that uses few of its bits. At N = 1,024, D = 16, one sweep and one noise-free 100-LSB target, the twiddle roundings left an error of about 28 LSB^2 in every bin, so a far bin holding ADC quantization noise was off by about 140 against an allowance near 9.
      - high
      - The accumulator measures each record's headroom while it writes the last sweep. The FFT shifts the record left by it and carries six guard fraction bits (CR8), and the echo unit takes twice the shift out of every float's exponent exactly.
-     - ``chirp-dynamic_range``, the accuracy check of every profile in ``chirp-basic`` and ``chirp-every_size``, ``chirp-unit-fft`` (headroom 0 and large), and the model self-test on the 100-LSB record at 1 and 256 sweeps (``make test-model``)
+     - ``chirp-dynamic_range``, the accuracy check of every profile in ``chirp-basic``, ``chirp-dynamic_range`` and ``chirp-every_size``, ``chirp-unit-fft`` (headroom 0 and large), and the model self-test on the 100-LSB record at 1 and 256 sweeps (``make test-model``)
    * - CR2
      - A smaller N right after a larger one made two frames meet in the FFT. Frame ``f`` at N = 4,096 and frame ``f + 1`` at N = 256 read back to back, and the short frame's bins reached the echo unit while the long frame's last channel was still in stage 12.
      - high
@@ -47,7 +47,7 @@ unless another target is named.
      - Twiddles of 18 bits with 16 fraction bits, as planned, missed the power accuracy target: the error reached 9 times the allowance on the CR1 record, 17.5 times on a 1-LSB echo beside a 2,000-LSB echo, and 2.6 to 19 times on white records.
      - high
      - The twiddles have 24 fraction bits in 26 bits, which meets the target with a margin of more than ten on the same records.
-     - the model self-tests against NumPy float64 (``make test-model``), ``chirp-unit-fft``, and the accuracy check of every profile in the top-level runs
+     - the model self-tests against NumPy float64 (``make test-model``), ``chirp-unit-fft``, and the accuracy check in ``chirp-basic``, ``chirp-dynamic_range`` and ``chirp-every_size``
    * - CR7
      - A CIC compensator of unity DC gain with its passband to 0.4 of the output band has a tap magnitude sum of 2.05 to 2.29, so the plan's reset coefficients could not pass the plan's own check.
      - low

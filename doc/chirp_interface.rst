@@ -361,7 +361,9 @@ float64 power of the same windowed record (``xw`` above, transformed in
 float64) plus ``10^-10`` of the channel's largest bin. With the guard bits and
 the headroom shift, the rounding of the fixed-point FFT stays below that on
 records of any level, from one sweep of a weak target to 256 sweeps at full
-scale.
+scale. A record that lies entirely under window coefficients of a few LSB can
+miss it: a lone impulse of ``2^24`` under a coefficient of 1 reaches 1.74 times
+the allowance at ``N = 4,096``, and under a coefficient of 2 about 0.6 times.
 
 Over the noise window BG_LO to BG_HI (``L = BG_HI - BG_LO + 1`` bins) the
 block sums ``S = P[BG_LO] + ... + P[BG_HI]`` exactly. The channel's noise
