@@ -142,11 +142,16 @@ The tests ran on the simulator with the design's assertions enabled.
 | Routed netlist against its RTL | equal | `make pnr` |
 | Full-size netlist from unknown state | every ready, valid, `o_emit` and `o_irq` known after reset, `test_single_echo` passes | `make gate-test` |
 
-On 8 cores and a clean clone, `.ci/run` (install, lint, elab, test, coverage,
-formal and mutants of both blocks) passed in 37.9 minutes: 186 tests passed
-and none failed, both coverage lines as above, all 16 proofs passed (the
-longest, the packer FIFO proof, in 204 seconds), and the planted faults gave
-53 killed and 7 equivalent or waived of 60 rows in 165 seconds.
+On 8 cores and a clean clone, with the chirped ranging engine, `.ci/run`
+(install, lint, elab, test, coverage, formal and mutants) ran 57.5 minutes
+while other synthesis and simulation runs shared the machine. Lint and elab
+passed on every build of the three blocks, 263 tests passed and none failed,
+both coverage lines were as above, and all 16 proofs passed (the longest, the
+SPAD DMA page proof, in 254 seconds). Its mutant step then failed on four
+chirp rows that no longer built or applied. Those rows were taken out and
+redrawn by the table's rules, and `make mutants` then passed alone in 382
+seconds: 81 killed and 9 equivalent or waived of 90 rows. The full `.ci/run`
+was not repeated after that change.
 
 ## SPAD histogram processor
 
@@ -295,7 +300,7 @@ test-chirp-long` runs its top-level runs that are too long for CI.
 | Zero-range target at DELAY 0, 17, 40 and 63 | largest bin at bin 0, parabola offset 0.0000 | `make test` (`chirp-zero_range`) |
 | Synthesis, ASAP7 slow corner, 450 MHz, 8 channels, N_MAX = 4,096 | 350,020 cells, 304,581 um2, 71 one-port RAM macros of 2,048 x 39 and 62 register files of 64 x 64, no latch | `make synth-chirp` |
 | Worst setup slack, full size | +26.8 ps by the synthesis estimate with clock tree and port buffers; -248.3 ps against the ideal clock before repair (FFT twiddle partial products) | `make synth-chirp` |
-| Planted faults | 30 rows drawn across the units, 15 in control logic: 27 killed, 3 proven equivalent, none waived | `make mutants` |
+| Planted faults | 30 rows drawn across the units, 15 in control logic (five data rows redrawn: three that did not build, two whose lines the six-guard-bit change rewrote), 27 killed, 3 proven equivalent, none waived | `make mutants` |
 
 The block is larger than the 40,000 cells up to which a block is laid out
 whole, and its FFT alone has about 153,000 cells, so its layout has to run
