@@ -108,11 +108,12 @@ While ``i_rst_n`` is low, ``o_dac`` is mid-scale (0x2000), ``o_tx_en`` and
 valid, ADC samples are ignored and every register returns to its reset value.
 The ready outputs and the AXI manager's valid are low from the first cycle of
 reset. ``o_dac``, ``o_tx_en`` and ``o_sweep`` are registered, so they take
-their reset values from the cycle after the first reset edge. A reset in mid-frame abandons every
-frame in flight, with no further memory writes. The memory subordinate must be
-reset with the block, as AXI requires of an interface. RAM contents are never
-relied on after reset, the window table included: the window applies only
-while WIN_EN is set, and software must write the table before it sets WIN_EN.
+their reset values from the cycle after the first reset edge. One cycle of
+reset is enough. A reset in mid-frame abandons every frame in flight, with no
+further memory writes. The memory subordinate must be reset with the block, as
+AXI requires of an interface. RAM contents are never relied on after reset,
+the window table included: the window applies only while WIN_EN is set, and
+software must write the table before it sets WIN_EN.
 
 Sweeps and frames
 -----------------
@@ -358,12 +359,13 @@ negative beat frequencies and are not written.
 
 The profile meets this accuracy target: every bin is within ``10^-4`` of the
 float64 power of the same windowed record (``xw`` above, transformed in
-float64) plus ``10^-10`` of the channel's largest bin. With the guard bits and
-the headroom shift, the rounding of the fixed-point FFT stays below that on
-records of any level, from one sweep of a weak target to 256 sweeps at full
-scale. A record that lies entirely under window coefficients of a few LSB can
-miss it: a lone impulse of ``2^24`` under a coefficient of 1 reaches 1.74 times
-the allowance at ``N = 4,096``, and under a coefficient of 2 about 0.6 times.
+float64) plus ``10^-10`` of the largest power among all ``N`` bins of the
+channel's transform. With the guard bits and the headroom shift, the rounding
+of the fixed-point FFT stays below that on records of any level, from one
+sweep of a weak target to 256 sweeps at full scale. A record that lies
+entirely under window coefficients of a few LSB can miss it: a lone impulse
+of ``2^24`` under a coefficient of 1 reaches 1.74 times the allowance at
+``N = 4,096``, and under a coefficient of 2 about 0.6 times.
 
 Over the noise window BG_LO to BG_HI (``L = BG_HI - BG_LO + 1`` bins) the
 block sums ``S = P[BG_LO] + ... + P[BG_HI]`` exactly. The channel's noise
@@ -658,16 +660,18 @@ Setting GO while the block is idle commits the staging copy, waits for its
 check and starts only if it passes. If it fails, GO clears and REJECT is set.
 The first frame after GO therefore uses the configuration that was staged
 when GO was written. Its first ``o_sweep`` strobe comes within 40 cycles of
-the end of the check.
+the end of the check. Clearing GO before the check of a start has ended
+cancels the start, and a snapshot that passes still becomes the pending copy.
 
 Clearing GO lets the current frame send all its sweeps, and no new frame
-starts. ``o_tx_en`` falls after the frame's last sample. The block then
-finishes the frame (the filters run on zero input until its last record
-sample has been accumulated), processes and writes it, waits for every write
-response, clears STATUS.BUSY and sets IRQ_STATUS.IDLE. Setting GO again
-before the block is idle is acted on as a start from idle once it is idle, and
-the staging copy is snapshotted then. A GO whose check fails returns to idle
-without an IDLE interrupt.
+starts. The next frame is decided at its boundary, so a GO clear accepted 26
+cycles or fewer before its first strobe lets that frame run too. ``o_tx_en``
+falls after the frame's last sample. The block then finishes the frame (the
+filters run on zero input until its last record sample has been accumulated),
+processes and writes it, waits for every write response, clears STATUS.BUSY
+and sets IRQ_STATUS.IDLE. Setting GO again before the block is idle is acted
+on as a start from idle once it is idle, and the staging copy is snapshotted
+then. A GO whose check fails returns to idle without an IDLE interrupt.
 
 Frame numbers count every frame started after reset, from zero, whether it is
 written, dropped, overrun or discarded for a gap.
@@ -822,17 +826,17 @@ Words 1 to 3 and the words of echoes that are not listed are zero.
 Write order
 ~~~~~~~~~~~
 
-When a frame claims an entry, the block first writes the descriptor with
-VALID clear and waits for its response. It then writes the headers and the
-profiles as they are produced, in an order that is not specified. After every
-one of those writes has its response, it writes the descriptor with VALID
-set. The response to that write advances RING_WR, increments FRAMES and sets
-IRQ_STATUS.FRAME. If any write of the entry, the final descriptor included,
-had a non-OKAY response, BUS_ERRORS increments once for the entry and
-IRQ_STATUS.BUS_ERROR is set. The final descriptor has ERROR set when any
-earlier write of the entry failed. A failure of the final descriptor itself
-cannot appear in its own data. The ring keeps going. Entries complete in the
-order of their claims.
+When a frame claims an entry, the block first writes the descriptor with VALID
+clear and waits for its response. Its other bits are free. It then writes the
+headers and the profiles as they are produced, in an order that is not
+specified. After every one of those writes has its response, it writes the
+descriptor with VALID set. The response to that write advances RING_WR,
+increments FRAMES and sets IRQ_STATUS.FRAME. If any write of the entry, the
+final descriptor included, had a non-OKAY response, BUS_ERRORS increments once
+for the entry and IRQ_STATUS.BUS_ERROR is set. The final descriptor has ERROR
+set when any earlier write of the entry failed. A failure of the final
+descriptor itself cannot appear in its own data. The ring keeps going. Entries
+complete in the order of their claims.
 
 Every write is an INCR burst of 64-bit beats (``awsize`` 3, ``wstrb`` all
 ones) of at most 16 beats that never crosses a 4 KiB boundary. All bursts

@@ -93,14 +93,16 @@ Reset
 
 While ``i_rst_n`` is low, ``o_axil_awready``, ``o_axil_wready``,
 ``o_axil_arready``, ``o_axil_bvalid``, ``o_axil_rvalid``, ``o_axi_awvalid``,
-``o_axi_wvalid`` and ``o_axi_bready`` are low, ``o_emit`` and ``o_irq`` are
-low and ADC samples are ignored. Every register returns to its reset value. A
-reset in mid-operation abandons the frame in flight and every write in
-flight. Because AXI requires both ends of an interface to share one reset, the
-memory subordinate must be reset together with the block. Bank contents are
-not relied upon after reset. In the first cycle after ``i_rst_n`` rises, the
-register port accepts a transfer. The block is then idle, so ADC samples are
-ignored until a start.
+``o_axi_wvalid`` and ``o_axi_bready`` are low, ``o_irq`` is low and ADC
+samples are ignored. Every register returns to its reset value. ``o_emit`` is
+registered and takes its reset value (low) from the cycle after the first
+reset edge, so the clock must run during reset to blank the emitter. One cycle
+of reset is enough. A reset in mid-operation abandons the frame in flight and
+every write in flight. Because AXI requires both ends of an interface to share
+one reset, the memory subordinate must be reset together with the block. Bank
+contents are not relied upon after reset. In the first cycle after ``i_rst_n``
+rises, the register port accepts a transfer. The block is then idle, so ADC
+samples are ignored until a start.
 
 Timebase
 --------
@@ -309,10 +311,11 @@ Registers
 
 Registers are 32 bits wide at byte addresses on the AXI4-Lite port. Reads of
 unmapped addresses return zero and writes to them are ignored. Every response
-is OKAY. Write strobes select bytes of read-write fields. A write to a counter
-clears it whatever the data. In the access column, RW is read-write, RO read
-only, W1C write one to clear, and S marks a field that goes to the staging
-copy of the frame configuration.
+is OKAY. A write takes effect before its response is sent. Write strobes
+select bytes of read-write fields. A write to a counter clears it whatever the
+data. In the access column, RW is read-write, RO read only, W1C write one to
+clear, and S marks a field that goes to the staging copy of the frame
+configuration.
 
 .. list-table::
    :header-rows: 1
@@ -516,15 +519,16 @@ Staged fields read back the staging copy, not the active one.
 Configuration, commit and check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The frame configuration (every field marked S) exists three times: the
-staging copy that software writes, the pending copy and the active copy.
-Writing 1 to CTRL.COMMIT snapshots the staging copy and starts the check. A
-snapshot that passes becomes the pending copy, replacing any pending copy not
-yet applied. Later staging writes cannot disturb it. At the next frame
-boundary the pending copy becomes active, and every frame carries its own
-active copy through the chain to its ring entry. A snapshot that fails sets
-STATUS.REJECT and IRQ_STATUS.REJECT and leaves the pending and active copies
-alone. A check that passes clears STATUS.REJECT.
+The frame configuration (every field marked S) exists three times: the staging
+copy that software writes, the pending copy and the active copy. Writing 1 to
+CTRL.COMMIT snapshots the staging copy and starts the check. The snapshot
+includes the DIAG bit of the same CTRL write. A snapshot that passes becomes
+the pending copy, replacing any pending copy not yet applied. Later staging
+writes cannot disturb it. At the next frame boundary the pending copy becomes
+active, and every frame carries its own active copy through the chain to its
+ring entry. A snapshot that fails sets STATUS.REJECT and IRQ_STATUS.REJECT and
+leaves the pending and active copies alone. A check that passes clears
+STATUS.REJECT.
 
 Writing COMMIT while a check runs abandons that check and starts a new one on
 a new snapshot. RING_RD, IRQ_STATUS, IRQ_ENABLE, CTRL.GO and the counters act
@@ -564,10 +568,11 @@ The check takes ``N + 8`` cycles or fewer after the snapshot. It rejects:
 
 ``t_x(m)`` is the share of one beam in the processing of a frame, including
 the transform, the three passes of the last beam and the pipeline drains. A
-frame that passes the check is processed within one frame on a bus that is
-always ready. At m = 12 with the default window the shortest accepted frame is
-15 periods at ``D = 1``, the same as under the rule of ``(m + 2) x 2^m / 8``
-cycles per transform, because frame lengths are multiples of 4,095.
+frame without DIAG that passes the check is processed within one frame on a
+bus that is always ready. At m = 12 with the default window the shortest
+accepted frame is 15 periods at ``D = 1``, the same as under the rule of
+``(m + 2) x 2^m / 8`` cycles per transform, because frame lengths are
+multiples of 4,095.
 
 Start, stop and frame boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -575,7 +580,8 @@ Start, stop and frame boundaries
 Setting GO while the block is idle commits the staging copy, waits for its
 check and starts only if it passes. If it fails, GO clears and REJECT is set.
 The first frame after GO therefore always uses the configuration that was
-staged when GO was written.
+staged when GO was written. Clearing GO before the check of a start has ended
+cancels the start, and a snapshot that passes still becomes the pending copy.
 
 A frame boundary is the end of a frame or of a guard. A pending copy becomes
 active at the next boundary. A copy whose check has not finished at a
@@ -585,16 +591,17 @@ DELAY and the ring) apply to the next frame without a guard.
 
 Clearing GO stops the emitter at the end of the current frame, which is still
 processed and written, or discarded if it is incomplete. Clearing GO during a
-guard stops the guard at once, and the frame before the guard, if any, is
-still completed under the same rule. ``o_emit`` is low from the first cycle
-after the emitter stops. The receive side runs on until the last frame's
-windows have closed for every beam, so a cycle without valid in that time
-still makes the frame incomplete. The block then finishes the frames in the
-chain, waits for every write response, clears STATUS.BUSY and sets
-IRQ_STATUS.IDLE. A discard of the last frame is counted before IDLE is set. Setting GO again before the block is
-idle is acted on as a start from idle once it is idle. STATUS.BUSY does not cover the
-check that follows GO from idle, so a GO whose check fails returns to idle
-without an IDLE interrupt.
+guard stops the guard at once, so ``o_emit`` is low from the fourth cycle
+after the write that clears GO is accepted, and the frame before the guard, if
+any, is still completed under the same rule. Otherwise ``o_emit`` is low from
+the first cycle after the emitter stops. The receive side runs on until the
+last frame's windows have closed for every beam, so a cycle without valid in
+that time still makes the frame incomplete. The block then finishes the frames
+in the chain, waits for every write response, clears STATUS.BUSY and sets
+IRQ_STATUS.IDLE. A discard of the last frame is counted before IDLE is set.
+Setting GO again before the block is idle is acted on as a start from idle
+once it is idle. STATUS.BUSY does not cover the check that follows GO from
+idle, so a GO whose check fails returns to idle without an IDLE interrupt.
 
 Overruns and drops
 ~~~~~~~~~~~~~~~~~~
@@ -640,7 +647,7 @@ All words are 64 bits, little endian.
      - 8 bytes per lag
      - profile of beam ``b``, lag ``d`` at byte ``8d``
 
-.. list-table:: Descriptor
+.. list-table:: Descriptor (unlisted bits zero)
    :header-rows: 1
 
    * - Word
@@ -717,21 +724,23 @@ All words are 64 bits, little endian.
      - 63:32
      - amplitude ``M1(d)`` of echo ``j``
 
+Echo words past the number of echoes are zero.
+
 A profile word holds ``M1(d)`` in bits 31:0 and ``M2(d)`` in bits 63:32.
 Lags 0 to ``N - 1`` are written, and the word at ``N`` is not.
 
 Write order
 ~~~~~~~~~~~
 
-When a frame claims an entry, the block first writes the descriptor with
-VALID clear and waits for its response. It then writes the profiles and
-headers as they are produced, in an order that is not specified. After every
-one of those writes has its response, it writes the descriptor with VALID set.
-The response to that write advances RING_WR, increments FRAMES and sets
-IRQ_STATUS.FRAME. If any write of the entry, the final descriptor included,
-had a non-OKAY response, the final descriptor has ERROR set (where it still
-arrived), BUS_ERRORS increments and IRQ_STATUS.BUS_ERROR is set. The ring
-keeps going.
+When a frame claims an entry, the block first writes the descriptor with VALID
+clear and waits for its response. Its other bits are free. It then writes the
+profiles and headers as they are produced, in an order that is not specified.
+After every one of those writes has its response, it writes the descriptor
+with VALID set. The response to that write advances RING_WR, increments FRAMES
+and sets IRQ_STATUS.FRAME. If any write of the entry, the final descriptor
+included, had a non-OKAY response, the final descriptor has ERROR set (where
+it still arrived), BUS_ERRORS increments and IRQ_STATUS.BUS_ERROR is set. The
+ring keeps going.
 
 Every write is an INCR burst of 64-bit beats (``awsize`` 3, ``wstrb`` all
 ones) of at most 16 beats that never crosses a 4 KiB boundary. All bursts
@@ -753,6 +762,9 @@ is written as a 16-bit word at byte ``2i`` of the beam's profile area, the
 12-bit value in bits 11:0. A last partial word is padded with zeros. The
 header of a diagnostic frame carries only the beam and the clip count. The
 descriptor has DIAG set.
+
+A diagnostic frame takes about ``8 x min(4096, PERIODS x N x D)`` cycles to
+write, so a shorter one is followed by overruns.
 
 Interrupts
 ----------

@@ -93,11 +93,13 @@ Top-level parameter
 Reset
 ~~~~~
 
-While ``i_rst_n`` is low, ``o_shot`` is low, every ready output is low, the
-AXI manager drives no valid, results are ignored and not counted, and every
-register returns to its reset value. A reset in mid-frame abandons every frame
-in flight, with no further memory writes. The memory subordinate must be reset
-with the block, as AXI requires of an interface.
+While ``i_rst_n`` is low, every ready output is low, the AXI manager drives no
+valid, results are ignored and not counted, and every register returns to its
+reset value. ``o_shot`` is registered and takes its reset value (low) from the
+cycle after the first reset edge, so the clock must run during reset to blank
+the laser trigger. One cycle of reset is enough. A reset in mid-frame abandons
+every frame in flight, with no further memory writes. The memory subordinate
+must be reset with the block, as AXI requires of an interface.
 
 RAM contents are never relied on after reset. For the first 2,048 cycles or so
 after reset the block writes zeros into every bank and STATUS.CLEARING is set.
@@ -590,6 +592,8 @@ check and starts only if it passes. If it fails, GO clears and REJECT is set.
 The first frame after GO therefore uses the configuration that was staged
 when GO was written. Its first strobe comes within 16 cycles of the end of
 the check, or of the end of the clearing after reset, whichever is later.
+Clearing GO before the check of a start has ended cancels the start, and a
+snapshot that passes still becomes the pending copy.
 
 Clearing GO lets the current frame issue all its shots. Its last window
 closes, the frame is processed and written, and no new frame starts. If GO is
@@ -763,17 +767,17 @@ Words of echoes that are not listed are zero.
 Write order
 ~~~~~~~~~~~
 
-When a frame claims an entry, the block first writes the descriptor with
-VALID clear and waits for its response. It then writes the headers, the raw
-histograms and the rates as they are produced, in an order that is not
-specified. After every one of those writes has its response, it writes the
-descriptor with VALID set. The response to that write advances RING_WR,
-increments FRAMES and sets IRQ_STATUS.FRAME. If any write of the entry, the
-final descriptor included, had a non-OKAY response, BUS_ERRORS increments
-once for the entry and IRQ_STATUS.BUS_ERROR is set. The final descriptor has
-ERROR set when any earlier write of the entry failed. A failure of the final
-descriptor itself cannot appear in its own data. The ring keeps going. Entries complete in the
-order of their claims.
+When a frame claims an entry, the block first writes the descriptor with VALID
+clear and waits for its response. Its other bits are free. It then writes the
+headers, the raw histograms and the rates as they are produced, in an order
+that is not specified. After every one of those writes has its response, it
+writes the descriptor with VALID set. The response to that write advances
+RING_WR, increments FRAMES and sets IRQ_STATUS.FRAME. If any write of the
+entry, the final descriptor included, had a non-OKAY response, BUS_ERRORS
+increments once for the entry and IRQ_STATUS.BUS_ERROR is set. The final
+descriptor has ERROR set when any earlier write of the entry failed. A failure
+of the final descriptor itself cannot appear in its own data. The ring keeps
+going. Entries complete in the order of their claims.
 
 Every write is an INCR burst of 64-bit beats (``awsize`` 3, ``wstrb`` all
 ones) of at most 16 beats that never crosses a 4 KiB boundary. All bursts
