@@ -92,7 +92,7 @@ PERF_TESTS := target_rate full_window min_frame_m7 min_frame_m8 min_frame_m9 min
   min_frame_m11 bus_utilization configure_and_go near_ties
 CORNER_TESTS := echo_cases threshold_tie noise_threshold mid_frame_change change_to_shorter_code \
   clipped_period overrun reject_while_running diag_to_normal reset_during_transform \
-  same_cycle_events
+  same_cycle_events reset_one_cycle
 SWEEP_TESTS := codes_small codes_m11 codes_m12 every_lag_m7 negative_profiles exponent_range \
   irq_target_rate
 # Sweeps too long for every run of the tests, selected by name

@@ -174,6 +174,23 @@ module blr_axil_port #(
   assign o_read_word = ar_word_r;
 
   // Assertions
+`ifndef SYNTHESIS
+  localparam int SINCE_RESET_W = $clog2(READ_STAGES + 1);
+  logic [SINCE_RESET_W-1:0] since_reset_r;
+
+  // Count the cycles since reset, up to the depth of the read stages
+  // The read response check looks READ_STAGES cycles back, and in the cycles just after a reset of
+  // one cycle that reaches the reset cycle, whose samples still hold the state from before the
+  // reset. The check waits until its look back stays after the reset. It reads the count through
+  // $sampled, because disable iff takes current values, which already include this cycle's step.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_reset_r <= '0;
+    end else if (since_reset_r != SINCE_RESET_W'(READ_STAGES - 1)) begin
+      since_reset_r <= since_reset_r + 1'b1;
+    end
+  end
+
   // Verible splits system calls inside properties, so this block keeps its own layout.
   // verilog_format: off
   property p_aw_stable;
@@ -235,11 +252,13 @@ module blr_axil_port #(
   assert property (p_one_read_response);
 
   property p_read_response_after_read;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk)
+    disable iff (!i_rst_n || $sampled(since_reset_r) != SINCE_RESET_W'(READ_STAGES - 1))
     !o_axil_rvalid ##1 o_axil_rvalid |-> $past(rd_last) && $past(rd_stage_r[0], READ_STAGES);
   endproperty
   a_read_response_after_read :
   assert property (p_read_response_after_read);
   // verilog_format: on
+`endif
 
 endmodule

@@ -255,6 +255,17 @@ module blr_chirp_mix
 `ifndef SYNTHESIS
   // Assertions
 
+  // Reset of the cycle before
+  // A check that looks one cycle back is disabled in the first cycle after a reset, because a
+  // reset of one cycle leaves the state from before it in that look. The disable condition reads
+  // current values, in which this register has already taken the new cycle, so it is read
+  // through $sampled.
+  logic past_rst_n_r;
+
+  always_ff @(posedge i_clk) begin
+    past_rst_n_r <= i_rst_n;
+  end
+
   a_dumps_on_ticks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (!i_tick.cic_dump || i_tick.tick) && (!i_tick.fir_dump || i_tick.cic_dump))
@@ -266,16 +277,18 @@ module blr_chirp_mix
   a_gap_only_at_dump :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_tick.fir_dump |-> !o_tick.tag.gap);
 
+  // Verible splits system calls inside properties, so these checks keep their own layout.
+  // verilog_format: off
   a_start_from_idle_or_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tick.frame_start |-> !$past(
-      i_tick.tick
-  ) || $past(
-      i_tick.frame_end
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_rst_n_r))
+    i_tick.frame_start |-> !$past(i_tick.tick) || $past(i_tick.frame_end))
   else $error("blr_chirp_mix: frame start during a drain");
 
+  // The offsets have no reset, and a reset of one cycle loads them from the frame flag of before it
   a_zero_outside_frames :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !tick_r[2].in_frame |-> offset_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_rst_n_r))
+    !tick_r[2].in_frame |-> offset_r == '0);
+  // verilog_format: on
 `endif
 
 endmodule

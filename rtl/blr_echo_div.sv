@@ -119,17 +119,32 @@ module blr_echo_div
   assign o_offset = negative_r ? -OFF_W'(quo_r) : OFF_W'(quo_r);
 
   // Assertions
+`ifndef SYNTHESIS
+  logic past_rst_n_r;
+
+  // Sample the reset for the properties that look one cycle back
+  // After a reset of one cycle, their look back still sees the state from before it, so they skip
+  // that cycle. disable iff takes current values, so they read this register through $sampled.
+  always_ff @(posedge i_clk) begin
+    past_rst_n_r <= i_rst_n;
+  end
+
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy);
   a_den_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_den != '0);
   a_num_le_den :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> DEN_W'(i_num) <= i_den);
+  // Verible splits system calls inside properties, so this one keeps its own layout.
+  // verilog_format: off
   a_den_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy |-> $stable(i_den));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_rst_n_r))
+                   o_busy |-> $stable(i_den));
+  // verilog_format: on
   a_rem_below_den :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy |-> rem_r < {i_den, 1'b0});
   a_quo_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> quo_r <= QUO_W'(QUO_MAX));
+`endif
 
 endmodule

@@ -520,6 +520,16 @@ module blr_post_full
   assign o_idle = (state_r == FULL_IDLE) && (fin_state_r == FIN_IDLE) && !res_valid_r;
 
   // Assertions
+`ifndef SYNTHESIS
+  logic past_rst_n_r;
+
+  // Sample the reset for the properties that look one cycle back
+  // After a reset of one cycle, their look back still sees the state from before it, so they skip
+  // that cycle. disable iff takes current values, so they read this register through $sampled.
+  always_ff @(posedge i_clk) begin
+    past_rst_n_r <= i_rst_n;
+  end
+
   a_beam_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> i_lag.beam == beam_r);
   a_first_flag :
@@ -535,10 +545,15 @@ module blr_post_full
   a_sums_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    hand |-> !abs_valid_r && abs_int_settled && abs_frac_settled);
+  // Verible splits system calls inside properties, so this one keeps its own layout.
+  // verilog_format: off
   a_ceil_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_valid_r |-> !$past(mean_load));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_rst_n_r))
+                   in_valid_r |-> !$past(mean_load));
+  // verilog_format: on
   a_mean_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    mean_load |-> i_mean_q[MEAN_Q_W-1] == i_mean_q[MEAN_Q_W-2]);
+`endif
 
 endmodule

@@ -444,6 +444,14 @@ module blr_seq
   logic [31:0] check_emit_cycles;
   logic [31:0] check_emit_length;
   logic check_emit_end;
+  logic past_rst_n_r;
+
+  // Sample the reset for the properties that look one cycle back
+  // After a reset of one cycle, their look back still sees the state from before it, so they skip
+  // that cycle. disable iff takes current values, so they read this register through $sampled.
+  always_ff @(posedge i_clk) begin
+    past_rst_n_r <= i_rst_n;
+  end
 
   // Count the cycles of each frame on the emitter
   always_comb begin
@@ -516,10 +524,12 @@ module blr_seq
   a_ref_frame_disjoint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ref_start |-> !ref_r.in_frame);
 
+  // Verible splits system calls inside properties, so this one keeps its own layout.
+  // verilog_format: off
   a_ref_cfg_changes_at_frame_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$stable(
-      o_ref_cfg
-  ) |-> o_ref.frame_first);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_rst_n_r))
+    !$stable(o_ref_cfg) |-> o_ref.frame_first);
+  // verilog_format: on
 
   a_ref_state_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -246,7 +246,16 @@ module blr_spad_banks
 `ifndef SYNTHESIS
   // Assertions
   logic chain_req;
+  logic past_rst_n_r;
+
   assign chain_req = i_st_en || i_out_en || i_exp_en || i_clr_en;
+
+  // Skip the first cycle after a reset in the properties that look one cycle back, because $past
+  // there still reads the cycle before the reset. The disable condition sees current values, in
+  // which the register already holds this cycle's reset, so it is read through $sampled.
+  always_ff @(posedge i_clk) begin
+    past_rst_n_r <= i_rst_n;
+  end
 
   a_acc_owns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -302,21 +311,20 @@ module blr_spad_banks
 
       // The RAM sees the accumulator only on a set that the chain did not own, and the chain only on
       // the set that it owned
+      // Verible splits system calls inside properties, so these keep their own layout.
+      // verilog_format: off
       a_ram_acc :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_rst_n_r))
           (ram_en[set][bank] && !sel_r[set][bank])
-          |-> $past(
-          g_set[set].g_bank[bank].acc_hit && !i_set_owner[set]
-      ))
+          |-> $past(g_set[set].g_bank[bank].acc_hit && !i_set_owner[set]))
       else $error("set %0d bank %0d: accumulator reached a set that the chain owned", set, bank);
 
       a_ram_chain :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_rst_n_r))
           (ram_en[set][bank] && sel_r[set][bank])
-          |-> $past(
-          i_set_owner[set] && (i_chain_set == SET_W'(set))
-      ))
+          |-> $past(i_set_owner[set] && (i_chain_set == SET_W'(set))))
       else $error("set %0d bank %0d: chain reached a set that it did not own", set, bank);
+      // verilog_format: on
 
       // The select follows the owner once it has settled
       a_sel_chain :

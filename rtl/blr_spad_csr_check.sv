@@ -262,6 +262,23 @@ module blr_spad_csr_check
   end
 
   // Assertions
+`ifndef SYNTHESIS
+  localparam int SETTLE_LOOK = 3;
+
+  logic [1:0] since_reset_r;
+
+  // Count the cycles since reset, up to the settle check's look back
+  // The settle check looks three cycles back, and $past reads the state from before a short reset
+  // until that look stays after the reset. The disable condition sees current values, in which the
+  // count has already moved on this cycle, so it is read through $sampled.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_reset_r <= '0;
+    end else if (since_reset_r != 2'(SETTLE_LOOK)) begin
+      since_reset_r <= since_reset_r + 2'd1;
+    end
+  end
+
   // Verible splits system calls inside properties, so this block keeps its own layout.
   // verilog_format: off
   property p_done_pulse;
@@ -295,11 +312,12 @@ module blr_spad_csr_check
   assert property (p_pass_rules);
 
   property p_static_settled;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(since_reset_r) != 2'(SETTLE_LOOK))
     judge_last_r |-> $past(!i_start, 3) && $past(!i_start, 2) && $past(!i_start, 1);
   endproperty
   a_static_settled :
   assert property (p_static_settled);
   // verilog_format: on
+`endif
 
 endmodule

@@ -455,6 +455,14 @@ module blr_spad_ingest
   logic [NUM_SETS-1:0] check_owned_r;
   logic [NUM_SETS-1:0] check_closed_r;
   logic [FIFO_COUNT_W:0] check_queued_r[NUM_SETS];
+  logic past_rst_n_r;
+
+  // Skip the first cycle after a reset in the properties that look one cycle back, because $past
+  // there still reads the cycle before the reset. The disable condition sees current values, in
+  // which the register already holds this cycle's reset, so it is read through $sampled.
+  always_ff @(posedge i_clk) begin
+    past_rst_n_r <= i_rst_n;
+  end
 
   // Follow the accepts of the window, the frames in flight and the sets they own
   always_ff @(posedge i_clk) begin
@@ -569,10 +577,12 @@ module blr_spad_ingest
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     win_end_r |-> (missed != (check_accepts_r != '0 || accept)));
 
+  // Verible splits system calls inside properties, so this block keeps its own layout.
+  // verilog_format: off
   a_first_after_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) shot_fire_r && shot_r.first |-> $past(
-      frame_start_r
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_rst_n_r))
+    shot_fire_r && shot_r.first |-> $past(frame_start_r));
+  // verilog_format: on
 `endif
 
 endmodule

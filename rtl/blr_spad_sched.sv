@@ -313,6 +313,14 @@ module blr_spad_sched
   logic check_held_r;
   logic check_held_q_r;
   logic check_held_qq_r;
+  logic past_rst_n_r;
+
+  // Skip the first cycle after a reset in the properties that look one cycle back, because $past
+  // there still reads the cycle before the reset. The disable condition sees current values, in
+  // which the register already holds this cycle's reset, so it is read through $sampled.
+  always_ff @(posedge i_clk) begin
+    past_rst_n_r <= i_rst_n;
+  end
 
   // Follow the strobes, the open window and the shots of the frame
   always_ff @(posedge i_clk) begin
@@ -391,11 +399,13 @@ module blr_spad_sched
     (check_due || check_held_r || o_idle) && i_run && (|i_set_free) |=> o_frame_start)
   else $error("blr_spad_sched: boundary late with a free set");
 
+  // Verible splits system calls inside properties, so this block keeps its own layout.
+  // verilog_format: off
   a_boundary_only_when_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_frame_start |-> $past(
-      (check_due || check_held_r || o_idle) && i_run && (|i_set_free)
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_rst_n_r))
+    o_frame_start |-> $past((check_due || check_held_r || o_idle) && i_run && (|i_set_free)))
   else $error("blr_spad_sched: boundary that was not due");
+  // verilog_format: on
 
   a_wait_cycles :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -422,10 +432,12 @@ module blr_spad_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_frame_start |=> o_shot && o_shot_info.first);
 
+  // Verible splits system calls inside properties, so this block keeps its own layout.
+  // verilog_format: off
   a_first_only_after_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_shot && o_shot_info.first |-> $past(
-      o_frame_start
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_rst_n_r))
+    o_shot && o_shot_info.first |-> $past(o_frame_start));
+  // verilog_format: on
 
   a_shots_period_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -39,7 +39,8 @@ elab-chirp-%:
 CHIRP_TOP_TESTS := basic single_target_bh dynamic_range every_size sweeps_one sweeps_many edge_bins \
   zero_range clipped_sweep gaps config_changes go_clear
 CHIRP_PORT_TESTS := registers check_rules fir_bound commit_races window_busy ring_full bus_error \
-  overrun reset_mid_sweep reset_mid_fft reset_mid_burst random_init
+  overrun reset_mid_sweep reset_mid_fft reset_mid_burst reset_one_cycle_mid_sweep \
+  reset_one_cycle_mid_fft reset_one_cycle_mid_burst random_init
 CHIRP_PERF_TESTS := target_rate irq_rate
 # Runs too long for every test run, in make test-chirp-long
 CHIRP_LONG_TESTS := sweeps_max target_rate irq_rate
@@ -71,6 +72,9 @@ CHIRP_SIZE_overrun := 4 256
 CHIRP_SIZE_reset_mid_sweep := 2 256
 CHIRP_SIZE_reset_mid_fft := 2 256
 CHIRP_SIZE_reset_mid_burst := 2 256
+CHIRP_SIZE_reset_one_cycle_mid_sweep := 2 256
+CHIRP_SIZE_reset_one_cycle_mid_fft := 2 256
+CHIRP_SIZE_reset_one_cycle_mid_burst := 2 256
 CHIRP_SIZE_random_init := 2 256
 CHIRP_SIZE_target_rate := 8 4096
 CHIRP_SIZE_irq_rate := 8 4096

@@ -10,6 +10,7 @@ SPAD_TOP_TESTS := basic every_shift widths peak_edges two_targets saturated_retu
   bins_before_gate bg_empty thesis_uniform thesis_background thesis_detection sparse_steps sparse_single_photon \
   matched_width config_changes \
   long_to_short go_clear ring_full bus_error reset_mid_frame reset_mid_chain reset_mid_burst random_init \
+  reset_pulse_mid_frame reset_pulse_mid_chain reset_pulse_mid_burst \
   one_channel go_while_clearing long_runs stop_while_waiting random_mix_a random_mix_b random_mix_c \
   ring_wrap ring_full_slow max_shots
 SPAD_PORT_TESTS := port_rows window_edges frame_end_results late_frontend late_at_boundary code_edges strays_idle \

@@ -753,3 +753,96 @@ async def test_same_cycle_events(dut):
     await bench.free_entries()
     await top.stop_and_check(bench, run)
     bench.assert_no_errors()
+
+async def reset_one_cycle(bench, ident, where):
+    """Hold the reset low for exactly one cycle with a register write and a
+    read in the first cycle after it, then check the port and the registers."""
+    bench.manual_request = (IRQ_ENABLE, IRQ_FRAME, ID)
+    bench.axil_seen = []
+    bench.log.info("one-cycle reset %s at cycle %d", where, bench.cycle)
+    await bench.reset(1)
+    while bench.manual_request is not None:
+        await bench.cycles(1)
+    first = bench.axil_seen[0]
+    assert first["awready"] and first["wready"] and first["arready"], (
+        f"register port not ready after the reset {where}: {first}")
+    responses = [seen for seen in bench.axil_seen if seen["bvalid"]]
+    reads = [seen for seen in bench.axil_seen if seen["rvalid"]]
+    assert len(responses) == 1 and responses[0]["bresp"] == 0, f"write response after the reset {where}"
+    assert len(reads) == 1 and reads[0]["rdata"] == ident and reads[0]["rresp"] == 0, (
+        f"read after the reset {where}")
+    assert await bench.read(IRQ_ENABLE) == IRQ_FRAME, f"write in the first cycle after the reset {where} lost"
+    for addr in (CTRL, STATUS, FRAMES, blr_env.DROPS, OVERRUNS, RING_WR, blr_env.RING_RD, IRQ_STATUS,
+                 blr_env.CFG_MODE, blr_env.CFG_PERIODS, blr_env.CFG_PHASE, blr_env.DELAY0):
+        seen = await bench.read(addr)
+        assert seen == top.RESET_VALUES[addr], f"register {addr:#05x} is {seen:#x} after the reset {where}"
+    await bench.write(IRQ_ENABLE, 0)
+    await bench.cycles(400)
+    assert not bench.bursts, f"{len(bench.bursts)} bursts after the reset {where}"
+    assert not any(bench.emit), f"emitter high after the reset {where}"
+
+
+def reset_test_config(m, rng, **kwargs):
+    # A configuration away from the reset values, with its own phase and delays
+    n = (1 << m) - 1
+    delay = [rng.randrange(0, 64) for _ in range(NUM_BEAMS)]
+    return small_config(m, phase=rng.randrange(1, n), delay=delay, **kwargs)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_reset_one_cycle(dut):
+    """A reset of exactly one cycle in mid-frame while accumulating, during a
+    transform and during a memory burst, each with a register access in the
+    first cycle after it and exact frames after the restart."""
+    bench = await top.setup(dut, 400_000)
+    rng = random.Random(bench.seed + 29)
+    ident = await bench.read(ID)
+
+    # Reset in the first frame while the chip sums accumulate
+    cfg = reset_test_config(7, rng)
+    bench.scene = PeriodicScene(top.random_waves(cfg, bench.np_rng), cfg.delay)
+    run = await bench.start(cfg)
+    while run.n0 is None or bench.n < run.frame_start(0) + cfg.frame_len // 2:
+        await bench.cycles(8)
+    assert await bench.read(RING_WR) == 0, "an entry arrived before the reset in the first frame"
+    await reset_one_cycle(bench, ident, "while accumulating")
+
+    # Restart, check a frame, then reset while the next frame is transformed
+    cfg = reset_test_config(8, rng)
+    bench.scene = PeriodicScene(top.random_waves(cfg, bench.np_rng), cfg.delay)
+    run = await bench.start(cfg)
+    assert run.prev_period_len == 0
+    got = await top.collect(bench, 1)
+    assert [item[0] for item in got] == [0], "frame numbers restart at zero after the first reset"
+    boundary = run.frame_start((bench.n - run.frame_start(0)) // cfg.frame_len + 1)
+    while bench.n < boundary + 300:
+        await bench.cycles(8)
+    transformed = (boundary - run.frame_start(0)) // cfg.frame_len
+    assert await bench.read(RING_WR) == transformed - 1, "the frame before the reset was already written"
+    await reset_one_cycle(bench, ident, f"while frame {transformed - 1} is transformed")
+
+    # Restart with a slow memory, check a frame, then reset in a burst
+    cfg = reset_test_config(7, rng, chip_div=2)
+    bench.set_stalls(aw=0.3, w=0.6, b_delay=20)
+    bench.scene = PeriodicScene(top.random_waves(cfg, bench.np_rng), cfg.delay)
+    run = await bench.start(cfg)
+    got = await top.collect(bench, 1)
+    assert [item[0] for item in got] == [0], "frame numbers restart at zero after the second reset"
+    while not (bench.w_burst < len(bench.bursts) and bench.bursts[bench.w_burst].data):
+        await bench.cycles(1)
+    bench.log.info("reset with %d of %d beats of the burst at %#x written, %d bursts without a response",
+                   len(bench.bursts[bench.w_burst].data), bench.bursts[bench.w_burst].beats,
+                   bench.bursts[bench.w_burst].addr, len(bench.bursts) - bench.b_burst)
+    await reset_one_cycle(bench, ident, "in a memory burst")
+
+    # Restart and check every frame up to the stop
+    bench.set_stalls()
+    cfg = reset_test_config(7, rng)
+    bench.scene = PeriodicScene(top.random_waves(cfg, bench.np_rng), cfg.delay)
+    run = await bench.start(cfg)
+    got = await top.collect(bench, 1)
+    got += await top.stop_and_check(bench, run)
+    assert [item[0] for item in got] == list(range(run.nframes)), "frame numbers restart at zero"
+    await top.check_counters(bench, len(got))
+    bench.log.info("%d exact frames after the last one-cycle reset", len(got))
+    bench.assert_no_errors()

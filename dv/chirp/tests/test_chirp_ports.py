@@ -404,7 +404,18 @@ async def test_overrun(dut):
     bench.assert_no_errors()
 
 
-async def reset_case(dut, when):
+async def reset_edges(dut):
+    # Count the rising edges that see reset low, up to its release
+    edges = 0
+    while True:
+        await RisingEdge(dut.i_clk)
+        if not int(dut.i_rst_n.value):
+            edges += 1
+        elif edges:
+            return edges
+
+
+async def reset_case(dut, when, cycles=5):
     bench = await setup(dut)
     cfg = small_config(bench.channels, log_n=8, skip=64)
     if when == "burst":
@@ -421,9 +432,15 @@ async def reset_case(dut, when):
         while len(bench.ram.bursts) == count or bench.ram.bursts[-1].beats < 4:
             await ClockCycles(dut.i_clk, 1)
         await ClockCycles(dut.i_clk, 2)
-    bench.log.info("reset %s, %d bursts seen", when, len(bench.ram.bursts))
+    bench.log.info("reset of %d cycles during the %s, %d bursts seen", cycles, when, len(bench.ram.bursts))
     bench.control.cancel()
-    seen = await bench.reset(cycles=5, access=(IRQ_ENABLE, 0x55, RING_STRIDE))
+    low = cocotb.start_soon(reset_edges(dut))
+    seen = await bench.reset(cycles=cycles, access=(IRQ_ENABLE, 0x55, RING_STRIDE))
+    edges = low.result() if low.done() else None
+    low.cancel()
+    bench.log.info("reset low for %s rising edges", edges)
+    if edges != cycles:
+        bench.error(f"reset low for {edges} rising edges, want {cycles}")
     bench.log.info("first access after reset: %s", seen)
     if seen.get("b", (0, 1))[1] != 0 or seen.get("r", (0, 0, 1))[1:] != (0x11000, 0):
         bench.error(f"access in the first cycle after reset: {seen}")
@@ -462,6 +479,22 @@ async def test_reset_mid_fft(dut):
 @cocotb.test()
 async def test_reset_mid_burst(dut):
     await reset_case(dut, "burst")
+
+
+# A reset of a single cycle is legal input, and every register must clear in it
+@cocotb.test()
+async def test_reset_one_cycle_mid_sweep(dut):
+    await reset_case(dut, "sweep", cycles=1)
+
+
+@cocotb.test()
+async def test_reset_one_cycle_mid_fft(dut):
+    await reset_case(dut, "fft", cycles=1)
+
+
+@cocotb.test()
+async def test_reset_one_cycle_mid_burst(dut):
+    await reset_case(dut, "burst", cycles=1)
 
 
 @cocotb.test()

@@ -7,6 +7,7 @@ import random
 import numpy as np
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 import spad_model as sm
 from spad_env import (
@@ -741,7 +742,15 @@ async def test_bus_error(dut):
     await finish(bench)
 
 
-async def reset_case(dut, when):
+async def count_reset_edges(dut, counts):
+    # Count the rising edges that sample i_rst_n low
+    while True:
+        await RisingEdge(dut.i_clk)
+        if not int(dut.i_rst_n.value):
+            counts.append(1)
+
+
+async def reset_case(dut, when, cycles=8):
     bench = await setup(dut, 600000, target_scene(per_code_rate(0.004), {0: [(30, 2, 1.0)]}))
     cfg = small_config(bench.channels)
     await bench.write(sm.IRQ_ENABLE, sm.IRQ_ALL)
@@ -759,8 +768,12 @@ async def reset_case(dut, when):
         bench.set_stalls(aw=0.3, w=0.8)
         while not (len(bench.bursts) > bench.w_burst and bench.bursts[bench.w_burst].data):
             await bench.cycles(1)
-    bench.log.info("reset in mid-%s at cycle %d", when, bench.n)
-    await bench.reset(access=(sm.IRQ_ENABLE, 0x55, sm.IRQ_ENABLE))
+    bench.log.info("reset of %d cycles in mid-%s at cycle %d", cycles, when, bench.n)
+    edges = []
+    counter = cocotb.start_soon(count_reset_edges(dut, edges))
+    await bench.reset(cycles=cycles, access=(sm.IRQ_ENABLE, 0x55, sm.IRQ_ENABLE))
+    counter.cancel()
+    assert len(edges) == cycles, f"i_rst_n low at {len(edges)} clock edges, want {cycles}"
     bench.set_stalls()
     access = bench.manual_seen[-1]
     bench.log.info("access after reset: %s", access)
@@ -797,6 +810,22 @@ async def test_reset_mid_chain(dut):
 @cocotb.test()
 async def test_reset_mid_burst(dut):
     await reset_case(dut, "burst")
+
+
+@cocotb.test()
+async def test_reset_pulse_mid_frame(dut):
+    # The shortest reset, one clock edge with i_rst_n low
+    await reset_case(dut, "frame", cycles=1)
+
+
+@cocotb.test()
+async def test_reset_pulse_mid_chain(dut):
+    await reset_case(dut, "chain", cycles=1)
+
+
+@cocotb.test()
+async def test_reset_pulse_mid_burst(dut):
+    await reset_case(dut, "burst", cycles=1)
 
 
 @cocotb.test()

@@ -393,20 +393,33 @@ module blr_spad_rate_tb
   assert property (@(posedge clk) disable iff (!rst_n)
     (!st_en || 32'(st_chan) < NUM_CHANNELS) && (!out_en || 32'(out_chan) < NUM_CHANNELS));
 
+`ifndef SYNTHESIS
   // A clear pass walks the words in order from 0
   logic clr_seen_r;
   logic [BANK_ADDR_W-1:0] clr_seen_addr_r;
+  logic past_rst_n_r;
 
   always_ff @(posedge clk) begin
     clr_seen_r <= clr_en;
     clr_seen_addr_r <= clr_addr;
   end
 
+  // Skip the first cycle after a reset, in which the clear seen still comes from before the reset.
+  // The disable condition sees current values, in which the register already holds this cycle's
+  // reset, so it is read through $sampled.
+  always_ff @(posedge clk) begin
+    past_rst_n_r <= rst_n;
+  end
+
+  // Verible splits system calls inside properties, so this block keeps its own layout.
+  // verilog_format: off
   a_clear_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(past_rst_n_r))
     clr_en |-> (clr_addr == (clr_seen_r ? clr_seen_addr_r + 1'b1 : '0)));
+  // verilog_format: on
 
   a_no_load_of_owned :
   assert property (@(posedge clk) disable iff (!rst_n) load_en |-> !owned_r[load_set]);
+`endif
 
 endmodule
