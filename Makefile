@@ -92,13 +92,14 @@ PERF_TESTS := target_rate full_window min_frame_m7 min_frame_m8 min_frame_m9 min
   min_frame_m11 bus_utilization configure_and_go near_ties
 CORNER_TESTS := echo_cases threshold_tie noise_threshold mid_frame_change change_to_shorter_code \
   clipped_period overrun reject_while_running diag_to_normal reset_during_transform \
-  same_cycle_events reset_one_cycle
+  same_cycle_events echo_k_noise_units reset_one_cycle
 SWEEP_TESTS := codes_small codes_m11 codes_m12 every_lag_m7 negative_profiles exponent_range \
   irq_target_rate
 # Sweeps too long for every run of the tests, selected by name
 SWEEP_LONG_TESTS := p1_shift irq_ring_wrap full_scale
 TIMEBASE_TESTS := dr11_target window_edges guard_gaps delay_overlap valid_low_frames stop_gaps \
-  random_gaps gaps_write_race read_write_same_cycle response_backpressure boundary_writes ring_rd_claim
+  random_gaps gaps_write_race read_write_same_cycle response_backpressure boundary_writes ring_rd_claim \
+  check_status_timing
 
 # The longest runs come first so that make -j starts them early
 LONG_RUNS := perf-target_rate perf-full_window perf-min_frame_m11 perf-near_ties \

@@ -293,7 +293,7 @@ Echo list
 
 A lag ``d`` is a local maximum when ``r(d) > r(d-1)`` and ``r(d) >= r(d+1)``,
 where lags 0 and ``N - 1`` are neighbors. It is an echo when also
-``16 x v_t(d) > ECHO_K x noise_t``, with ECHO_K in sixteenths. The list holds
+``v_t(d) > ECHO_K x noise_t``, with ECHO_K in noise units. The list holds
 the four echoes with the largest ``r(d)``, largest first, and among equal
 values the lower lag first.
 
@@ -481,8 +481,8 @@ configuration.
      - ECHO_K
      - 11:0
      - RW, S
-     - 96
-     - echo threshold in noise units, in sixteenths (96 is 6.0)
+     - 6
+     - echo threshold in noise units
    * - 0x098
      - RING_BASE
      - 31:12

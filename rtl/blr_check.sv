@@ -236,7 +236,7 @@ module blr_check
     bg_lo_addr_r  <= bg_lo_addr_nxt;
   end
 
-  assign o_busy = active_r;
+  assign o_busy = active_r || done_r;
   assign o_done = done_r;
   assign o_pass = pass_r;
 

@@ -32,7 +32,7 @@ module blr_echo
   localparam int THR_SEGS = 4;
   localparam int THR_SEG_W = (ECHO_K_W + NOISE_W + THR_SEGS) / THR_SEGS;
   localparam int THR_W = THR_SEGS * THR_SEG_W;
-  localparam int THR_SHIFT = FRAC_W + 4;
+  localparam int THR_SHIFT = FRAC_W;
   localparam int THR_STEPS = ECHO_K_W + THR_SEGS - 1;
   localparam int THR_COUNT_W = $clog2(THR_STEPS);
   localparam logic signed [V_INT_W-1:0] THR_SAT = {1'b0, {(V_INT_W - 1) {1'b1}}};
@@ -387,7 +387,7 @@ module blr_echo
     end
   end
 
-  // Multiply ECHO_K by noise_t, starting from -16 x v_frac, one multiplier bit per cycle. Carries
+  // Multiply ECHO_K by noise_t, starting from -v_frac, one multiplier bit per cycle. Carries
   // move up one segment per cycle and settle in the last THR_SEGS - 1 steps.
   assign thr_addend = thr_mult_r[0] ? thr_mcand_r : '0;
 
@@ -428,7 +428,7 @@ module blr_echo
     if (i_start) begin
       thr_mult_r  <= i_echo_k;
       thr_mcand_r <= THR_W'({i_noise_int, i_noise_frac});
-      thr_acc_r   <= ~THR_W'({i_v_frac, 4'b0000});
+      thr_acc_r   <= ~THR_W'(i_v_frac);
       thr_carry_r <= THR_SEGS'(1);
     end else if (thr_busy_r) begin
       thr_mult_r <= thr_mult_r >> 1;
@@ -443,8 +443,8 @@ module blr_echo
     end
   end
 
-  // Fold to floor((ECHO_K x noise_t - 16 x v_frac) / 2^44), saturated. A lag has
-  // 16 x v_t > ECHO_K x noise_t exactly when its v_int is above this value.
+  // Fold to floor((ECHO_K x noise_t - v_frac) / 2^40), saturated. A lag has
+  // v_t > ECHO_K x noise_t exactly when its v_int is above this value.
   assign thr_total = thr_acc_r;
   assign thr_over  = !thr_total[THR_W-1] && (thr_total[THR_W-2:THR_SHIFT+V_INT_W-1] != '0);
 

@@ -120,7 +120,7 @@ package blr_pkg;
   localparam logic [STATE_W:0] RST_POLY = 13'h1053;
   localparam logic [LAG_W-1:0] RST_BG_LO = 12'd3840;
   localparam logic [LAG_W-1:0] RST_BG_HI = 12'd4094;
-  localparam logic [ECHO_K_W-1:0] RST_ECHO_K = 12'd96;
+  localparam logic [ECHO_K_W-1:0] RST_ECHO_K = 12'd6;
   localparam logic [19:0] RST_RING_STRIDE = 20'h00041;
 
   // Frame configuration as written by software and checked

@@ -59,7 +59,7 @@ class FrameConfig:
     phase: int = 0
     bg_lo: int = 3840
     bg_hi: int = 4094
-    echo_k: int = 96
+    echo_k: int = 6
     delay: list = field(default_factory=lambda: [0] * NUM_BEAMS)
     diag: bool = False
     # Byte addresses, multiples of 4 KiB (the register fields are bits 31:12)
@@ -509,7 +509,7 @@ def echo_list(r, cfg, mean_scaled, noise_scaled, m1):
         if not (value > before and value >= after):
             continue
         excess = (value << F) - mean_scaled
-        if 16 * excess > cfg.echo_k * noise_scaled:
+        if excess > cfg.echo_k * noise_scaled:
             found.append(lag)
     found.sort(key=lambda lag: (-r[lag], lag))
     echoes = []

@@ -294,8 +294,8 @@ def test_hw_rule_on_random_near_ties():
 
 
 def test_echo_threshold_truncated_mean():
-    # m = 7, 64 periods, window 100..102, ECHO_K = 6.0
-    cfg = bm.FrameConfig(m=7, poly=0x83, periods=64, bg_lo=100, bg_hi=102, echo_k=96)
+    # m = 7, 64 periods, window 100..102, ECHO_K = 6
+    cfg = bm.FrameConfig(m=7, poly=0x83, periods=64, bg_lo=100, bg_hi=102, echo_k=6)
     assert bm.check_config(cfg)[0]
     n = cfg.n
     code = bm.code_bits(cfg.m, cfg.poly, cfg.phase)
@@ -316,7 +316,7 @@ def test_echo_threshold_truncated_mean():
     mean_scaled = (4096 << 40) // 3
     noise_scaled = ((4096 << 40) + mean_scaled) // 3
     assert result.mean_scaled == mean_scaled and result.noise_scaled == noise_scaled
-    assert 16 * ((12288 << 40) - mean_scaled) > 96 * noise_scaled
+    assert (12288 << 40) - mean_scaled > 6 * noise_scaled
     assert result.s1 == 0
     # M1(20) = RNE(32768/3) = 10923, OFF = 0 with equal neighbours, lag 100 is below threshold
     assert result.echoes == [(20, 0, 10923)]
@@ -324,7 +324,7 @@ def test_echo_threshold_truncated_mean():
 
 
 def test_echo_order_and_offset():
-    cfg = bm.FrameConfig(m=7, poly=0x83, bg_lo=0, bg_hi=9, echo_k=16)
+    cfg = bm.FrameConfig(m=7, poly=0x83, bg_lo=0, bg_hi=9, echo_k=1)
     r = [0] * 127
     # Five peaks, two of equal height, plus a plateau that is no local maximum
     for lag, height in ((30, 500), (50, 800), (70, 800), (90, 300), (110, 900)):
@@ -482,7 +482,7 @@ def test_emitter_and_frame_starts():
 
 
 def test_record_layout():
-    cfg = bm.FrameConfig(m=7, poly=0x83, periods=64, chip_div=2, bg_lo=5, bg_hi=100, echo_k=32)
+    cfg = bm.FrameConfig(m=7, poly=0x83, periods=64, chip_div=2, bg_lo=5, bg_hi=100, echo_k=2)
     code = bm.code_bits(cfg.m, cfg.poly, cfg.phase)
     rng = random.Random(8)
     x = [bm.chip_sums(cfg, [[rng.randrange(200) + 3000 * (code[(i // 2 - 40) % 127])

@@ -853,6 +853,9 @@ class LoopbackScene:
     def guard_found(self, run):
         pass
 
+    def noise_sample(self):
+        return self.rng.randint(-self.noise, self.noise) if self.noise else 0
+
     def sample(self, n, emit):
         values = []
         packed = 0
@@ -861,8 +864,7 @@ class LoopbackScene:
             for delay, amplitude in self.echoes[beam]:
                 if n >= delay and emit[n - delay]:
                     value += amplitude
-            if self.noise:
-                value += self.rng.randint(-self.noise, self.noise)
+            value += self.noise_sample()
             value = min(max(value, 0), model.ADC_MAX)
             values.append(value)
             packed |= value << (12 * beam)

@@ -15,7 +15,7 @@ import blr_env
 import blr_model as model
 import test_top as top
 from blr_env import (
-    CLIP0, CTRL, FRAMES, ID, IRQ_ENABLE, IRQ_FRAME, IRQ_OVERRUN, IRQ_REJECT, IRQ_STATUS, NUM_BEAMS,
+    CLIP0, CTRL, ECHO_K, FRAMES, ID, IRQ_ENABLE, IRQ_FRAME, IRQ_OVERRUN, IRQ_REJECT, IRQ_STATUS, NUM_BEAMS,
     OVERRUNS, RING_WR, ST_PENDING, ST_REJECT, STATUS, LoopbackScene, PeriodicScene, small_config,
 )
 
@@ -136,7 +136,7 @@ async def test_echo_cases(dut):
     sub-bin position against the parabolic vertex."""
     bench = await top.setup(dut, 400_000)
     delays = [0, 5, 63, 17, 30, 1, 44, 9]
-    cfg = small_config(7, chip_div=2, bg_lo=70, bg_hi=120, echo_k=96, delay=delays)
+    cfg = small_config(7, chip_div=2, bg_lo=70, bg_hi=120, echo_k=6, delay=delays)
     div = cfg.chip_div
     # Per beam: background, echoes as (lag, amplitude, extra samples), expected lags in order
     cases = [
@@ -180,12 +180,12 @@ async def test_echo_cases(dut):
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_threshold_tie(dut):
-    """m = 7, 64 periods, window 100 to 102, ECHO_K 6.0, 1 LSB at lag 100 and
+    """m = 7, 64 periods, window 100 to 102, ECHO_K 6, 1 LSB at lag 100 and
     3 LSB at lag 20: the truncated mean lists lag 20."""
     bench = await top.setup(dut, 300_000)
     rng = random.Random(bench.seed + 102)
     delays = [rng.randint(0, 63) for _ in range(NUM_BEAMS)]
-    cfg = model.FrameConfig(m=7, poly=blr_env.PRIMITIVE[7], periods=64, bg_lo=100, bg_hi=102, echo_k=96,
+    cfg = model.FrameConfig(m=7, poly=blr_env.PRIMITIVE[7], periods=64, bg_lo=100, bg_hi=102, echo_k=6,
                             delay=delays)
     assert model.check_config(cfg)[0]
     backgrounds = [0, 1, 7, 100, 555, 1000, 2047, 4000]
@@ -201,12 +201,12 @@ async def test_threshold_tie(dut):
     width = len(window)
     exact_mean = Fraction(sum(window), width)
     exact_noise = sum(abs(value - exact_mean) for value in window) / width
-    assert 16 * (r20 - exact_mean) == cfg.echo_k * exact_noise, "scene is not a tie under the exact mean"
+    assert r20 - exact_mean == cfg.echo_k * exact_noise, "scene is not a tie under the exact mean"
     mean_t = Fraction((sum(window) << model.F) // width, 1 << model.F)
     noise_t = Fraction(int(sum(abs(value - mean_t) for value in window) * (1 << model.F)) // width,
                        1 << model.F)
-    assert 16 * (r20 - mean_t) > cfg.echo_k * noise_t, "truncated rule does not list lag 20"
-    assert not 16 * (r100 - mean_t) > cfg.echo_k * noise_t
+    assert r20 - mean_t > cfg.echo_k * noise_t, "truncated rule does not list lag 20"
+    assert not r100 - mean_t > cfg.echo_k * noise_t
     v20 = r20 - exact_mean
     amplitude = model.rne_div(v20.numerator, v20.denominator)
     want = [(20, 0, amplitude)]
@@ -225,13 +225,86 @@ async def test_threshold_tie(dut):
     bench.assert_no_errors()
 
 
+class GaussianScene(LoopbackScene):
+    """Loopback scene with Gaussian noise of sigma LSB, rounded to whole
+    LSB, on every beam."""
+
+    def __init__(self, sigma, **kwargs):
+        super().__init__(**kwargs)
+        self.sigma = sigma
+
+    def noise_sample(self):
+        return round(self.rng.gauss(0.0, self.sigma))
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_echo_k_noise_units(dut):
+    """ECHO_K = 6 written as whole noise units, one target per beam at its
+    own lag in Gaussian noise of 3 LSB: every echo list holds the target
+    alone, although noise maxima pass 6/16 of a noise unit."""
+    bench = await top.setup(dut, 300_000)
+    rng = random.Random(bench.seed + 112)
+    cfg = small_config(7, delay=[rng.randint(0, 63) for _ in range(NUM_BEAMS)])
+    cfg = replace(cfg, echo_k=6)
+    lags = rng.sample(range(2, cfg.bg_lo - 2), NUM_BEAMS)
+    amplitudes = [rng.randint(10, 300) for _ in range(NUM_BEAMS)]
+    scene = GaussianScene(3.0, rng=random.Random(bench.seed + 12))
+    for beam in range(NUM_BEAMS):
+        scene.background[beam] = rng.randint(200, 1500)
+        scene.echoes[beam] = [(cfg.delay[beam] + lags[beam] * cfg.chip_div, amplitudes[beam])]
+    bench.scene = scene
+    bench.log.info("targets at lags %s, amplitudes %s", lags, amplitudes)
+
+    # Stage with the firmware's threshold and read it back
+    run = await bench.start(cfg)
+    seen = await bench.read(ECHO_K)
+    assert seen == 6, f"ECHO_K reads {seen}, written 6"
+    got = await top.collect(bench, 2)
+    got += await top.stop_and_check(bench, run)
+    assert len(got) >= 2, "fewer than two frames written"
+
+    # Check each list against the scene, the amplitude within the noise of the target's
+    scale = cfg.periods * cfg.chip_div
+    unit = 1 << (cfg.m - 1)
+    passing_old = 0
+    for number, used, record, beams, _ in got:
+        assert used.echo_k == 6
+        for beam in range(NUM_BEAMS):
+            head = header_of(record, beam)
+            listed = [lag for lag, _, _ in head["echoes"]]
+            assert listed == [lags[beam]], (
+                f"frame {number} beam {beam}: echoes at {listed}, want the target at {lags[beam]}")
+            assert head["echoes"] == beams[beam].echoes, f"frame {number} beam {beam}: model lists otherwise"
+            noise_t = Fraction((head["noise_int"] << model.F) + head["noise_frac"], 1 << model.F)
+            assert noise_t > 0, f"frame {number} beam {beam}: no noise in the window"
+            amplitude = Fraction(head["echoes"][0][2]) * Fraction(2) ** head["e1"]
+            error = abs(amplitude - amplitudes[beam] * scale)
+            assert error < 8 * noise_t / unit, (
+                f"frame {number} beam {beam}: echo amplitude {float(amplitude):.1f}, "
+                f"target {amplitudes[beam] * scale}")
+
+            # Noise maxima that a threshold of 6/16 noise unit would list
+            result = beams[beam]
+            r = result.r
+            n = len(r)
+            for lag in range(n):
+                if lag == lags[beam] or not (r[lag] > r[lag - 1] and r[lag] >= r[(lag + 1) % n]):
+                    continue
+                excess = (r[lag] << model.F) - result.mean_scaled
+                passing_old += 16 * excess > 6 * result.noise_scaled
+    assert passing_old > 0, "no noise maximum passes 6/16 noise unit, the scene does not test the unit"
+    bench.log.info("%d frames list the target alone on every beam, %d noise maxima pass 6/16 noise unit",
+                   len(got), passing_old)
+    bench.assert_no_errors()
+
+
 @cocotb.test(timeout_time=30, timeout_unit="ms")
 async def test_noise_threshold(dut):
     """Noisy returns: the threshold keeps noise peaks out and lists only the
     real echoes."""
     bench = await top.setup(dut, 400_000)
     rng = random.Random(bench.seed + 103)
-    cfg = small_config(8, echo_k=96, delay=[rng.randint(0, 63) for _ in range(NUM_BEAMS)])
+    cfg = small_config(8, echo_k=6, delay=[rng.randint(0, 63) for _ in range(NUM_BEAMS)])
     scene = LoopbackScene(noise=40, rng=random.Random(bench.seed + 3))
     planned = []
     for beam in range(NUM_BEAMS):
@@ -255,7 +328,7 @@ async def test_noise_threshold(dut):
             assert seen == planned[beam], f"frame {number} beam {beam}: echoes at {seen}, want {planned[beam]}"
             # A threshold of one noise unit admits noise peaks, so this one does the rejecting
             result = beams[beam]
-            low = model.echo_list(result.r, replace(used, echo_k=16), result.mean_scaled, result.noise_scaled,
+            low = model.echo_list(result.r, replace(used, echo_k=1), result.mean_scaled, result.noise_scaled,
                                   result.m1)
             extra += len(low) - len(planned[beam])
     assert extra > 0, "no noise peak passes even a threshold of 1.0, the scene does not test the threshold"
@@ -497,7 +570,7 @@ async def test_reject_while_running(dut):
     got = await top.collect(bench, 2)
 
     # A good change becomes pending, a later rejected one leaves it pending
-    good = replace(cfg, delay=[rng.randint(0, 63) for _ in range(NUM_BEAMS)], echo_k=40)
+    good = replace(cfg, delay=[rng.randint(0, 63) for _ in range(NUM_BEAMS)], echo_k=3)
     bad_m = replace(small_config(8), poly=0x11B)
     assert not model.check_config(bad_m)[0]
     rel, sample = await commit_in_frame(bench, run, good, need=1500)
@@ -753,6 +826,7 @@ async def test_same_cycle_events(dut):
     await bench.free_entries()
     await top.stop_and_check(bench, run)
     bench.assert_no_errors()
+
 
 async def reset_one_cycle(bench, ident, where):
     """Hold the reset low for exactly one cycle with a register write and a

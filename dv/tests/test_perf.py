@@ -440,7 +440,7 @@ async def test_configure_and_go(dut):
             # Keep the rings of different runs apart, so that every entry's write log is its own
             base = model.FrameConfig(m=m, poly=rng.choice(polys[m]), phase=rng.randint(1, n - 1),
                                      bg_lo=rng.randint(n // 2, n - 20), bg_hi=n - rng.randint(1, 10),
-                                     echo_k=rng.randint(16, 200), delay=[rng.randint(0, 63) for _ in range(8)],
+                                     echo_k=rng.randint(1, 12), delay=[rng.randint(0, 63) for _ in range(8)],
                                      ring_base=(number << 24) + (rng.randint(0, 15) << 16))
             need = 8 * model.TRANSFORM_SLOT[m] + base.win_len
             cfg = replace(base, periods=-(-need // n) + rng.randint(0, 3))

@@ -155,7 +155,7 @@ async def code_sweep(bench, m, count, frames_each, rng, chip_div=1):
     polys, fewest, most = code_polys(m, count, rng)
     phases = [0, n - 1] + [rng.randint(1, n - 2) for _ in range(len(polys))]
     base = small_config(m, chip_div=chip_div, bg_lo=(n + 1) // 4, bg_hi=(n + 1) // 2 - 1,
-                        delay=[rng.randint(0, 63) for _ in range(NUM_BEAMS)], echo_k=rng.randint(16, 200))
+                        delay=[rng.randint(0, 63) for _ in range(NUM_BEAMS)], echo_k=rng.randint(1, 12))
     configs = [replace(copy_cfg(base), poly=poly, phase=phases[index]) for index, poly in enumerate(polys)]
     for cfg in configs:
         ok, reasons = model.check_config(cfg)
@@ -299,7 +299,7 @@ async def test_every_lag_m7(dut):
         lags = [schedule[beam][frame] for beam in range(NUM_BEAMS)]
         lo, hi = free_window(lags, base.n, rng)
         cfg = replace(base, bg_lo=lo, bg_hi=hi, delay=[flights[beam] - lags[beam] for beam in range(NUM_BEAMS)],
-                      echo_k=rng.randint(16, 200))
+                      echo_k=rng.randint(1, 12))
         assert model.check_config(cfg)[0], model.check_config(cfg)[1]
         assert all(0 <= delay <= 63 for delay in cfg.delay)
         configs.append(cfg)
@@ -420,7 +420,7 @@ async def test_negative_profiles(dut):
     bench.log.info("m = 8, D = 2: %d frames, %d dips with p1 = -A exactly", len(got), negative)
 
     # Dense dips with noise
-    cfg = small_config(9, echo_k=rng.randint(16, 160), phase=rng.randint(0, 510),
+    cfg = small_config(9, echo_k=rng.randint(1, 10), phase=rng.randint(0, 510),
                        delay=[rng.randint(0, 63) for _ in range(NUM_BEAMS)])
     waves, dips = dip_waves(cfg, rng)
     bench.scene = PeriodicScene(waves, cfg.delay, idle=rng.randint(0, 4095))
@@ -682,7 +682,7 @@ async def irq_handler_at_rate(dut, frames, cycles):
         got += new
         await bench.free_entries()
         change = replace(run.commits[-1][1], delay=[rng.randint(0, 63) for _ in range(NUM_BEAMS)],
-                         echo_k=rng.randint(8, 300))
+                         echo_k=rng.randint(1, 18))
         for beam in range(NUM_BEAMS):
             await bench.write(DELAY0 + 4 * beam, change.delay[beam])
         await bench.write(ECHO_K, change.echo_k)

@@ -12,8 +12,8 @@ import test_corner as corner
 import test_top as top
 from blr_env import (
     CFG_PERIODS, CFG_PHASE, CTRL, CTRL_COMMIT, CTRL_GO, DELAY0, DROPS, ECHO_K, GAPS, IRQ_ALL, IRQ_DROP,
-    IRQ_ENABLE, IRQ_GAP, IRQ_REJECT, IRQ_STATUS, NUM_BEAMS, RING_RD, RING_WR, ST_BUSY, ST_GAP, STATUS, WIN,
-    LoopbackScene, PeriodicScene, random_pauses, small_config,
+    IRQ_ENABLE, IRQ_GAP, IRQ_REJECT, IRQ_STATUS, NUM_BEAMS, RING_RD, RING_WR, ST_BUSY, ST_CHECK, ST_GAP,
+    ST_PENDING, ST_REJECT, STATUS, WIN, LoopbackScene, PeriodicScene, random_pauses, small_config,
 )
 
 copy_cfg = corner.copy_cfg
@@ -568,7 +568,7 @@ async def test_random_gaps(dut):
     await bench.write(IRQ_ENABLE, IRQ_GAP)
     rng = random.Random(bench.seed + 207)
     cfg = model.FrameConfig(periods=16, delay=[rng.randint(0, 63) for _ in range(NUM_BEAMS)],
-                            echo_k=rng.randint(40, 160))
+                            echo_k=rng.randint(3, 10))
     assert model.check_config(cfg)[0]
     bench.scene, _ = top.echo_scene(cfg, rng, lags_per_beam=2, noise=30)
     frames = 3
@@ -925,5 +925,145 @@ async def test_ring_rd_claim(dut):
     assert numbers == want, f"frames {numbers}, want {want}"
     assert await bench.read(DROPS) == len(dropped), "DROPS count"
     assert await bench.read(RING_WR) == len(numbers) % 32
+    port.close()
+    bench.assert_no_errors()
+
+
+
+def verdict(status):
+    # REJECT and PENDING of a STATUS value
+    return bool(status & ST_REJECT), bool(status & ST_PENDING)
+
+
+def status_of(reject, pending):
+    return (ST_REJECT if reject else 0) | (ST_PENDING if pending else 0)
+
+
+async def read_spacing(port):
+    # Smallest spacing of back-to-back reads that the port takes
+    records = [port.read_at(STATUS) for _ in range(6)]
+    await port.finish()
+    edges = [record["accepted"] for record in records]
+    return max(b - a for a, b in zip(edges, edges[1:]))
+
+
+async def check_repetition(bench, port, periods, addr, offsets, state):
+    """Commit PERIODS periods[0], wait 200 cycles, then commit periods[1]
+    with a read of addr at each offset from the COMMIT's acceptance. Return
+    the response time of the COMMIT and, by edge from its response, each
+    read with the verdicts before and after the second check."""
+    await bench.write(CFG_PERIODS, periods[0])
+    await bench.write_ctrl(commit=True)
+    await bench.cycles(200)
+    first = await bench.read(STATUS)
+    state["reject"] = periods[0] == 0
+    state["pending"] = state["pending"] or not state["reject"]
+    before = (state["reject"], state["pending"])
+    assert first == status_of(*before), f"STATUS {first:#x} 200 cycles after the COMMIT of PERIODS {periods[0]}"
+
+    # Second commit with the reads placed around it
+    await bench.write(CFG_PERIODS, periods[1])
+    edge = bench.n + 8
+    write = port.write_at(CTRL, CTRL_COMMIT, edge)
+    reads = [port.read_at(addr, edge + offset) for offset in offsets]
+    await port.finish()
+    assert write["accepted"] == edge, f"COMMIT planned at edge {edge} accepted at {write['accepted']}"
+    assert all(record["accepted"] == record["edge"] for record in reads), "a read was not taken at its edge"
+    assert all(record["rresp"] == 0 for record in reads)
+    await wait_cycle(bench, edge + max(offsets) + 200)
+
+    # Verdict of the second check by the rules of the specification
+    state["reject"] = periods[1] == 0
+    state["pending"] = state["pending"] or not state["reject"]
+    final = (state["reject"], state["pending"])
+    status = await bench.read(STATUS)
+    assert status == status_of(*final), f"STATUS {status:#x} after the COMMIT of PERIODS {periods[1]}"
+    seen = {record["accepted"] - write["b_edge"]: (record["rdata"], before, final) for record in reads}
+    return write["b_edge"] - write["accepted"], seen
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_check_status_timing(dut):
+    """A failing check after a passing one and the reverse, with a STATUS
+    read and a CTRL read at every edge from the COMMIT to past the check's
+    end: every read with CHECK or COMMIT clear shows REJECT and PENDING of
+    the finished check, and the two bits clear in the same cycle."""
+    bench = await top.setup(dut, 400_000, register_pauses=0)
+    port = PortDriver(bench)
+    # The bench's master takes at most two responses that it did not ask for, so hold the ready signals high
+    port.bready = 1
+    port.rready = 1
+    good = model.FrameConfig(m=7, chip_div=1, poly=0x89, periods=30, bg_lo=100, bg_hi=120)
+    assert model.check_config(good)[0], model.check_config(good)[1]
+    assert not model.check_config(replace(good, periods=0))[0]
+    assert await bench.read(STATUS) == 0, "STATUS not zero after reset"
+    await bench.write_config(good)
+
+    # Reads from the COMMIT's acceptance to past the longest check, in as many repetitions as a read takes cycles
+    stride = await read_spacing(port)
+    assert 1 <= stride <= 8, f"reads taken {stride} cycles apart"
+    longest = good.n + 8
+    span = longest + 32
+    bench.log.info("reads %d cycles apart, so %d repetitions cover every edge of %d", stride, stride, span)
+    state = {"reject": False, "pending": False}
+
+    for name, periods in (("failing after passing", (30, 0)), ("passing after failing", (0, 30))):
+        found = {STATUS: {}, CTRL: {}}
+        responses = set()
+        for addr in (STATUS, CTRL):
+            for phase in range(stride):
+                response, seen = await check_repetition(bench, port, periods, addr, range(phase, span, stride),
+                                                        state)
+                responses.add(response)
+                found[addr].update(seen)
+        assert len(responses) == 1, f"{name}: COMMIT responses {sorted(responses)} cycles after acceptance"
+        lowest = -responses.pop()
+        for addr in (STATUS, CTRL):
+            assert set(found[addr]) == set(range(lowest, lowest + span)), (
+                f"{name}: register {addr:#05x} not read at every edge")
+
+        # STATUS: CHECK clears once, and from then on shows the verdict of the finished check
+        ended = None
+        checking = []
+        shown = set()
+        for offset in sorted(found[STATUS]):
+            status, before, final = found[STATUS][offset]
+            assert not status & ~(ST_CHECK | ST_REJECT | ST_PENDING), f"{name}: STATUS {status:#x}"
+            assert verdict(status) in (before, final), (
+                f"{name}: STATUS {status:#x} at edge {offset:+d} of the COMMIT response shows neither "
+                f"the previous verdict {before} nor the finished one {final}")
+            if status & ST_CHECK:
+                checking.append(offset)
+            if offset < 0:
+                continue
+            if status & ST_CHECK:
+                assert ended is None, f"{name}: CHECK set again at edge {offset:+d} after clearing at {ended:+d}"
+                shown.add("finished" if verdict(status) == final and final != before else "previous")
+                continue
+            ended = offset if ended is None else ended
+            assert verdict(status) == final, (
+                f"{name}: STATUS {status:#x} at edge {offset:+d} of the COMMIT response has CHECK clear "
+                f"with REJECT {int(verdict(status)[0])} PENDING {int(verdict(status)[1])}, "
+                f"want {int(final[0])} {int(final[1])} of the finished check")
+        assert checking, f"{name}: no read saw CHECK set"
+        assert ended is not None, f"{name}: no read saw CHECK clear after the COMMIT response"
+        assert ended <= longest + 1, f"{name}: CHECK cleared {ended} cycles after the COMMIT response"
+
+        # CTRL.COMMIT follows CHECK edge for edge
+        for offset in sorted(found[CTRL]):
+            ctrl, _, final = found[CTRL][offset]
+            status = found[STATUS][offset][0]
+            assert not ctrl & ~CTRL_COMMIT, f"{name}: CTRL {ctrl:#x}"
+            assert bool(ctrl & CTRL_COMMIT) == bool(status & ST_CHECK), (
+                f"{name}: at edge {offset:+d} of the COMMIT response CTRL reads {ctrl:#x} and STATUS {status:#x}")
+            if offset >= 0 and not ctrl & CTRL_COMMIT:
+                assert verdict(status) == final, (
+                    f"{name}: COMMIT clear at edge {offset:+d} before the verdict of the finished check")
+        commits = [ctrl & CTRL_COMMIT for ctrl, _, _ in found[CTRL].values()]
+        assert any(commits), f"{name}: no read saw COMMIT set"
+        assert not all(commits), f"{name}: no read saw COMMIT clear"
+        bench.log.info("%s: CHECK and COMMIT set from edge %+d to %+d of the COMMIT response (%s verdict "
+                       "meanwhile), clear from %+d with the finished verdict", name, min(checking), max(checking),
+                       " and ".join(sorted(shown)), ended)
     port.close()
     bench.assert_no_errors()

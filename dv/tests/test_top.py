@@ -390,7 +390,7 @@ async def test_random_profiles(dut):
     # Period lengths rise from run to run, so every restart has a guard of one period
     for m, chip_div in ((7, 1), (7, 2), (8, 1), (7, 4), (7, 8)):
         cfg = small_config(m, chip_div=chip_div, phase=rng.randint(0, (1 << m) - 2),
-                           echo_k=rng.randint(16, 200),
+                           echo_k=rng.randint(1, 12),
                            delay=[rng.randint(0, 63) for _ in range(NUM_BEAMS)],
                            bg_lo=rng.randint(40, 70), bg_hi=(1 << m) - 2)
         got = await random_frames(bench, cfg, 2)
@@ -456,7 +456,7 @@ RESET_VALUES = {
     CTRL: 0, STATUS: 0, FRAMES: 0, DROPS: 0, OVERRUNS: 0, BUS_ERRORS: 0, IRQ_STATUS: 0, IRQ_ENABLE: 0,
     GAPS: 0, CFG_MODE: 12 | (1 << 8), CFG_PERIODS: 64, CFG_POLY: 0x1053, CFG_PHASE: 0,
     WIN: 3840 | (4094 << 16),
-    ECHO_K: 96, RING_BASE: 0, RING_STRIDE: 0x41000, RING_RD: 0, RING_WR: 0,
+    ECHO_K: 6, RING_BASE: 0, RING_STRIDE: 0x41000, RING_RD: 0, RING_WR: 0,
     **{CLIP0 + 4 * b: 0 for b in range(NUM_BEAMS)}, **{DELAY0 + 4 * b: 0 for b in range(NUM_BEAMS)},
 }
 
@@ -721,7 +721,7 @@ async def test_irq_handler(dut):
         got = await bench.check_new_entries(margin=24)
         assert len(got) == 1, f"interrupt {handled} found {len(got)} new entries"
         new = replace(run.commits[-1][1], delay=[rng.randint(0, 63) for _ in range(NUM_BEAMS)],
-                      echo_k=rng.randint(8, 300))
+                      echo_k=rng.randint(1, 18))
         for beam in range(NUM_BEAMS):
             await bench.write(DELAY0 + 4 * beam, new.delay[beam])
         await bench.write(ECHO_K, new.echo_k)
@@ -910,7 +910,7 @@ async def test_go_toggle(dut):
         await bench.cycles(32)
     await bench.write(IRQ_STATUS, IRQ_ALL)
     await bench.write_ctrl(go=0)
-    second = replace(cfg, phase=rng.randint(0, 126), echo_k=rng.randint(16, 200))
+    second = replace(cfg, phase=rng.randint(0, 126), echo_k=rng.randint(1, 12))
     await bench.write_config(second)
     await bench.write_ctrl(go=1)
     assert bench.n < run.frame_start(2), "the toggle missed frame 1"

@@ -88,7 +88,7 @@ def model_diag(samples):
 
 
 class Frame:
-    def __init__(self, m, bg_lo, bg_hi, beams, diag=False, drop=False, echo_k=96, name=""):
+    def __init__(self, m, bg_lo, bg_hi, beams, diag=False, drop=False, echo_k=6, name=""):
         self.m = m
         self.n = (1 << m) - 1
         self.bg_lo = bg_lo
