@@ -122,36 +122,33 @@ The tests ran on the simulator with the design's assertions enabled.
 
 | Result | Figure | Measured by |
 | --- | --- | --- |
-| Tests | 107 passed, 0 failed in 88 runs of Bichir-LRP, out of 186 passed with the SPAD runs (model self-tests separately: 31 passed) | `make test` |
-| Line and branch coverage of Bichir-LRP's RTL and the shared modules (33 files), merged over the shipped builds | 99.4 % of lines (2,600 of 2,615), 99.0 % of branches (945 of 955), 58 of 58 cover points hit, 110 tests of both blocks passed under Verilator | `make coverage` |
+| Tests | 110 passed, 0 failed in 91 runs of Bichir-LRP, out of 272 passed with the runs of the other two blocks (model self-tests separately: 31 passed) | `make test` |
+| Line and branch coverage of Bichir-LRP's RTL and the shared modules (33 files), merged over the shipped builds | 99.4 % of lines (2,613 of 2,629), 98.9 % of branches (949 of 960), 58 of 58 cover points hit, 113 tests of both blocks passed under Verilator | `make coverage` |
 | Formal proofs | 8 runs of Bichir-LRP pass: 7 unbounded (PDR, k-induction of length 3, and of length 2 for the DMA packer FIFO with its burst and command queues), and the whole DMA from reset bounded at depth 20 | `make formal` |
 | Planted faults | 30 rows, 28 killed, 2 proven equivalent, none waived. Rows whose lines are gone or that did not build are kept with their reasons in `dv/mutants/removed.tsv`, and their replacements were drawn by `dv/mutants/draw.sh`, three of them onto the shared modules and the retimed ingest | `make mutants` |
 | Throughput target: m = 12, D = 1, 16 periods, AWREADY and WREADY low 30 %, responses up to 256 cycles late | 3 frames, no drop, no overrun, chain 59,910 to 60,047 cycles per 65,520-cycle frame (margin at least 8.4 %) | `make test` (`perf-target_rate`) |
 | Window of all 4,095 lags at m = 12 | margin at least 3,764 cycles (5.7 %), no overrun | `make test` (`perf-full_window`) |
-| Smallest accepted frame with the widest window, m = 7 to 11 | no overrun, margin 41.3 % (m = 7) down to 11.3 % (m = 10) | `make test` (`perf-min_frame_m7` to `_m11`) |
+| Smallest accepted frame with the widest window, m = 7 to 11 | no overrun, margin 41.2 % (m = 7) down to 11.3 % (m = 10) | `make test` (`perf-min_frame_m7` to `_m11`) |
 | Write channel with every response 256 cycles late | one beat per cycle through each profile stream, 0.83 beats per cycle over a whole entry | `make test` (`perf-bus_utilization`) |
 | A gap in ADC valid at m = 12, target 3,000 cycles away | the frame is discarded and counted 72 cycles after its windows close, and the next frames land at lag 3,000 | `make test` (`time-dr11_target`) |
 | Transform of one beam | `m x 2^m / 8 + 5` cycles (117 at m = 7, 6,149 at m = 12) | `make test` (`fmt-degrees`) |
 | Profiles | bit-exact to the model, within 0.5 output LSB of float64 | every record of `make test` |
 | Echo position | within 1/64 bin of the float64 parabola, 1-LSB echo listed beside a 2,000-LSB echo | `make test` (`corner-echo_cases`) |
-| Synthesis, ASAP7 slow corner, 450 MHz, full size | 163,039 cells, 257,744 um2, 1,024 register-file macros, no latch | `make synth` |
-| Worst setup slack, full size | +55.2 ps against the ideal clock before repair (DMA header register, `u_dma.state_r` to `u_wdata.hdr_r`), no path among the 10 worst that misses; +22.1 ps by the synthesis estimate with clock tree and port buffers (reset to `o_irq`) | `make synth` |
-| Synthesis of the layout build, `M_MAX` = 10 | 136,288 cells, 78,635 um2, 256 register-file macros, no latch; worst setup slack +153.7 ps against the ideal clock before repair (range-correction half products), +14.2 ps by the estimate (transform low-half sum) | `make synth-m10` |
-| Layout, `M_MAX` = 10 | die 201,404 um2, 200,263 cells, 256 macros, 214,909 signal nets, every net routed, no router DRC violation, minimum and maximum delays on all 361 port bits | `make pnr` |
-| Worst slack on extracted wiring, `M_MAX` = 10 | WC: setup +108.8 ps, hold +25.6 ps. BC: setup +602.1 ps, hold +10.3 ps | `make pnr` |
-| Routed netlist against its RTL | equal | `make pnr` |
-| Full-size netlist from unknown state | every ready, valid, `o_emit` and `o_irq` known after reset, `test_single_echo` passes | `make gate-test` |
+| Synthesis, ASAP7 slow corner, 450 MHz, full size | 162,720 cells, 257,719 um2, 1,024 register-file macros, no latch | `make synth` |
+| Worst setup slack, full size | +50.2 ps against the ideal clock before repair (range-correction half products of the full pass), no path among the 10 worst that misses; +38.7 ps by the synthesis estimate with clock tree and port buffers (reset to `o_irq`) | `make synth` |
+| Synthesis of the layout build, `M_MAX` = 10 | 136,147 cells, 78,631 um2, 256 register-file macros, no latch; worst setup slack +124.2 ps against the ideal clock before repair (range-correction half products), +16.5 ps by the estimate (transform low-half sum) | `make synth-m10` |
+| Layout, `M_MAX` = 10 | die 201,395 um2, 194,887 cells, 256 macros, 209,533 signal nets, every net routed, no router DRC violation, minimum and maximum delays on all 361 port bits | `make pnr` (`pnr-blr`) |
+| Worst slack on extracted wiring, `M_MAX` = 10 | WC: setup +69.1 ps, hold +33.9 ps. BC: setup +562.1 ps, hold +11.3 ps | `make pnr` (`pnr-blr`) |
+| Routed netlist against its RTL | equal | `make pnr` (`pnr-blr`) |
+| Full-size netlist from unknown state | every ready, valid, `o_emit` and `o_irq` known after reset, `test_single_echo` passes | `make gate-test` (`gate-test-blr`) |
 
-On 8 cores and a clean clone, with the chirped ranging engine, `.ci/run`
-(install, lint, elab, test, coverage, formal and mutants) ran 57.5 minutes
-while other synthesis and simulation runs shared the machine. Lint and elab
-passed on every build of the three blocks, 263 tests passed and none failed,
-both coverage lines were as above, and all 16 proofs passed (the longest, the
-SPAD DMA page proof, in 254 seconds). Its mutant step then failed on four
-chirp rows that no longer built or applied. Those rows were taken out and
-redrawn by the table's rules, and `make mutants` then passed alone in 382
-seconds: 81 killed and 9 equivalent or waived of 90 rows. The full `.ci/run`
-was not repeated after that change.
+On 8 cores and a clean clone with an empty HOME, `.ci/run` (install, lint,
+elab, test, coverage, formal and mutants) ran 48.9 minutes, with a netlist
+test sharing the machine for its first 9 minutes. Lint and elab passed on
+every build of the three blocks, 272 tests passed and none failed, both
+coverage lines were as above, all 16 proofs passed (the longest, the DMA
+packer FIFO proof, in 204 seconds), and the mutant step killed 81 and found 9
+equivalent or waived of 90 rows, with none surviving.
 
 ## SPAD histogram processor
 
@@ -214,8 +211,8 @@ counted with Bichir-LRP.
 
 | Result | Figure | Measured by |
 | --- | --- | --- |
-| Tests | 49 top-level runs and 3 runs of the rate unit's testbench (30 tests) passed, 0 failed; model self-tests 25 passed | `make test` (`spad-` runs) |
-| Line and branch coverage of the SPAD RTL (25 files), merged over 16, 4 and 1 channels | 100.0 % of lines (2,037 of 2,037), 99.4 % of branches (695 of 699), 32 of 32 cover points hit, in 10 runs under Verilator | `make coverage` |
+| Tests | 52 top-level runs and 3 runs of the rate unit's testbench (30 tests) passed, 0 failed; model self-tests 25 passed | `make test` (`spad-` runs) |
+| Line and branch coverage of the SPAD RTL (28 files), merged over 16, 4 and 1 channels | 100.0 % of lines (2,068 of 2,068), 99.4 % of branches (707 of 711), 32 of 32 cover points hit, in 10 runs under Verilator | `make coverage` |
 | Throughput target: 16 channels, 4,096 bins, every channel hit in every shot, RAW set, SHOT_PERIOD 600, S = 144, AWREADY and WREADY low 30 %, responses up to 256 cycles late | 4 frames, no lost result, no wait, no drop, chain 70,516 to 70,577 cycles per 86,400-cycle frame (margin at least 15,823 cycles, 18.3 %) | `make test` (`spad-throughput`) |
 | Records | every descriptor, header, raw histogram and rate bit-exact to the model, rates within 0.5 LSB of float64, echo positions within 1/64 bin of the float64 parabola | every record of the `spad-` runs |
 | Synthesis, ASAP7 slow corner, 450 MHz, 16 channels | 106,677 cells, 130,360 um2, 34 RAM macros of 2,048 x 39, no latch | `make synth-spad` |
@@ -290,7 +287,7 @@ test-chirp-long` runs its top-level runs that are too long for CI.
 
 | Result | Figure | Measured by |
 | --- | --- | --- |
-| Tests | 9 unit runs and 24 top-level runs, 77 tests passed, 0 failed; model self-tests 40 passed | `make test` (`chirp-` runs) |
+| Tests | 9 unit runs and 27 top-level runs, 80 tests passed, 0 failed; model self-tests 40 passed | `make test` (`chirp-` runs) |
 | Records | every descriptor, header and profile word bit-exact to the model in every run, every profile bin within the power target (worst 0.26 of the allowance in `chirp-unit-fft-1024x2`, 0.025 in `chirp-basic`) | every record of the `chirp-` runs |
 | Throughput target: 8 channels, N = 4,096, D = 16, SWEEPS = 1, SKIP = 64, AWREADY and WREADY low 30 %, responses up to 256 cycles late | 4 frames, no lost sample, no overrun, no drop, every record bit-exact, each entry complete 37,270 to 37,394 cycles after its frame's last sample (margin at least 29,166 cycles of a 66,560-cycle frame, 43.8 %) | `make test-chirp-long` (`chirp-target_rate`) |
 | Interrupt handler at the target rate | one interrupt and one entry per frame over 3 frames, RING_RD written by the handler | `make test-chirp-long` (`chirp-irq_rate`) |
@@ -313,6 +310,27 @@ Each item below is a known limit of this release.
 - A diagnostic frame needs about `8 x min(4096, frame)` cycles to write, so
   shorter diagnostic frames are followed by overruns, as the specification
   states.
+- The configuration check rejects a frame shorter than `8 x t_x(m) + W`
+  samples, while the requirement rejects only frames shorter than eight
+  transforms of `(m + 2) x 2^m / 8` cycles. At m = 7 to 11, and at m = 12
+  with a window of more than 2,033 lags, it therefore rejects frames that the
+  requirement accepts. The table gives the shortest accepted frame in periods
+  at `D = 1`, for a one-lag window and for the widest window. The chain of a
+  frame holds its eight transforms of `m x 2^m / 8 + 5` cycles and, after the
+  last of them, that beam's window, full and output passes of at least
+  `W + 2N` cycles. Even with no other delay it is therefore `W + 38` cycles
+  longer than the requirement's eight transforms, and with two bank sets it
+  must end within one frame. The rule was kept.
+
+  | m | Requirement | Check, W = 1 | Check, W = N |
+  | --- | --- | --- | --- |
+  | 7 | 10 (1,270 samples) | 25 (3,175) | 26 (3,302) |
+  | 8 | 11 (2,805) | 18 (4,590) | 19 (4,845) |
+  | 9 | 12 (6,132) | 15 (7,665) | 16 (8,176) |
+  | 10 | 13 (13,299) | 14 (14,322) | 15 (15,345) |
+  | 11 | 14 (28,658) | 15 (30,705) | 16 (32,752) |
+  | 12 | 15 (61,425) | 15 (61,425) | 16 (65,520) |
+
 - Three top-level runs are too long for CI and run only in `make
   test-sweep-long`: the p1 shift above zero (1.04 million cycles, passed in 9
   minutes), the interrupt handler at the target rate past a full ring (18
@@ -360,11 +378,11 @@ The chirped ranging engine has these known limits:
   once the previous frame's last header has been taken. Each frame then pays
   the chain's pipeline latency (about `N + 110` cycles), which at the
   throughput target leaves the margin above.
-- The layout figures of both other blocks were measured before their register
-  port gained the write-error input (tied low there) and before the SPAD
-  DMA's ring logic moved into the shared modules. `make pnr` and `make
-  gate-test` were not run again. `make synth` of Bichir-LRP gave the same
-  figures after the change, and `make synth-spad` gave the figures above.
+- The layout figures of the SPAD histogram processor were measured before
+  its register port gained the write-error input (tied low there) and before
+  its DMA's ring logic moved into the shared modules. Its layout (`make
+  pnr-spad`) and netlist tests (`make gate-test-spad`) were not run again.
+  `make synth-spad` gave the figures above.
 
 The SPAD histogram processor has these known limits:
 
