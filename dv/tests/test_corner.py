@@ -687,21 +687,10 @@ async def test_reset_during_transform(dut):
         await bench.cycles(8)
     assert await bench.read(RING_WR) == 0, "frame 0 completed before the reset"
     ident = await bench.read(ID)
-    bench.manual_request = (IRQ_ENABLE, IRQ_FRAME, ID)
-    bench.axil_seen = []
     bench.log.info("reset at sample %d, %d samples after the frame boundary", bench.n,
                    bench.n - run.frame_start(1))
-    await bench.reset(6)
-    while bench.manual_request is not None:
-        await bench.cycles(1)
-    first = bench.axil_seen[0]
-    assert first["awready"] and first["wready"] and first["arready"], f"not ready after reset: {first}"
-    reads = [seen for seen in bench.axil_seen if seen["rvalid"]]
-    assert len(reads) == 1 and reads[0]["rdata"] == ident, "read in the first cycle after reset"
-    assert await bench.read(IRQ_ENABLE) == IRQ_FRAME, "write in the first cycle after reset lost"
-    for addr, want in ((STATUS, 0), (FRAMES, 0), (RING_WR, 0), (IRQ_STATUS, 0), (OVERRUNS, 0), (CTRL, 0)):
-        seen = await bench.read(addr)
-        assert seen == want, f"register {addr:#05x} is {seen:#x} after reset"
+    await top.reset_with_access(bench, ident, 6, IRQ_FRAME, (STATUS, FRAMES, RING_WR, IRQ_STATUS, OVERRUNS, CTRL),
+                                "in a transform")
     await bench.cycles(cfg.frame_len)
     assert not bench.bursts, f"{len(bench.bursts)} bursts after the reset"
     assert not any(bench.emit), "emitter high after reset"
@@ -831,25 +820,11 @@ async def test_same_cycle_events(dut):
 async def reset_one_cycle(bench, ident, where):
     """Hold the reset low for exactly one cycle with a register write and a
     read in the first cycle after it, then check the port and the registers."""
-    bench.manual_request = (IRQ_ENABLE, IRQ_FRAME, ID)
-    bench.axil_seen = []
     bench.log.info("one-cycle reset %s at cycle %d", where, bench.cycle)
-    await bench.reset(1)
-    while bench.manual_request is not None:
-        await bench.cycles(1)
-    first = bench.axil_seen[0]
-    assert first["awready"] and first["wready"] and first["arready"], (
-        f"register port not ready after the reset {where}: {first}")
-    responses = [seen for seen in bench.axil_seen if seen["bvalid"]]
-    reads = [seen for seen in bench.axil_seen if seen["rvalid"]]
-    assert len(responses) == 1 and responses[0]["bresp"] == 0, f"write response after the reset {where}"
-    assert len(reads) == 1 and reads[0]["rdata"] == ident and reads[0]["rresp"] == 0, (
-        f"read after the reset {where}")
-    assert await bench.read(IRQ_ENABLE) == IRQ_FRAME, f"write in the first cycle after the reset {where} lost"
-    for addr in (CTRL, STATUS, FRAMES, blr_env.DROPS, OVERRUNS, RING_WR, blr_env.RING_RD, IRQ_STATUS,
-                 blr_env.CFG_MODE, blr_env.CFG_PERIODS, blr_env.CFG_PHASE, blr_env.DELAY0):
-        seen = await bench.read(addr)
-        assert seen == top.RESET_VALUES[addr], f"register {addr:#05x} is {seen:#x} after the reset {where}"
+    await top.reset_with_access(bench, ident, 1, IRQ_FRAME,
+                                (CTRL, STATUS, FRAMES, blr_env.DROPS, OVERRUNS, RING_WR, blr_env.RING_RD,
+                                 IRQ_STATUS, blr_env.CFG_MODE, blr_env.CFG_PERIODS, blr_env.CFG_PHASE,
+                                 blr_env.DELAY0), where)
     await bench.write(IRQ_ENABLE, 0)
     await bench.cycles(400)
     assert not bench.bursts, f"{len(bench.bursts)} bursts after the reset {where}"

@@ -929,7 +929,6 @@ async def test_ring_rd_claim(dut):
     bench.assert_no_errors()
 
 
-
 def verdict(status):
     # REJECT and PENDING of a STATUS value
     return bool(status & ST_REJECT), bool(status & ST_PENDING)

@@ -739,6 +739,29 @@ async def test_irq_handler(dut):
     bench.assert_no_errors()
 
 
+async def reset_with_access(bench, ident, cycles, enable, registers, where):
+    """Hold the reset for cycles cycles with an IRQ_ENABLE write and an ID
+    read presented in the first cycle after it: both are taken at once and
+    answered OKAY, the write holds, and registers read their reset values."""
+    bench.manual_request = (IRQ_ENABLE, enable, ID)
+    bench.axil_seen = []
+    await bench.reset(cycles)
+    while bench.manual_request is not None:
+        await bench.cycles(1)
+    first = bench.axil_seen[0]
+    assert first["awready"] and first["wready"] and first["arready"], (
+        f"register port not ready in the first cycle after the reset {where}: {first}")
+    responses = [seen for seen in bench.axil_seen if seen["bvalid"]]
+    reads = [seen for seen in bench.axil_seen if seen["rvalid"]]
+    assert len(responses) == 1 and responses[0]["bresp"] == 0, f"write response after the reset {where}"
+    assert len(reads) == 1 and reads[0]["rdata"] == ident and reads[0]["rresp"] == 0, (
+        f"read after the reset {where}")
+    assert await bench.read(IRQ_ENABLE) == enable, f"write in the first cycle after the reset {where} lost"
+    for addr in registers:
+        seen = await bench.read(addr)
+        assert seen == RESET_VALUES[addr], f"register {addr:#05x} is {seen:#x} after the reset {where}"
+
+
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_reset_midway(dut):
     """Reset in mid-frame with writes in flight, a register access and an
@@ -754,21 +777,8 @@ async def test_reset_midway(dut):
     bench.log.info("reset with %d bursts outstanding", len(bench.bursts) - bench.b_burst)
 
     ident = await bench.read(ID)
-    bench.manual_request = (IRQ_ENABLE, 0x21, ID)
-    bench.axil_seen = []
-    await bench.reset(5)
-    while bench.manual_request is not None:
-        await bench.cycles(1)
-    first = bench.axil_seen[0]
-    assert first["awready"] and first["wready"] and first["arready"], (
-        f"register port not ready in the first cycle after reset: {first}")
-    responses = [seen for seen in bench.axil_seen if seen["bvalid"]]
-    reads = [seen for seen in bench.axil_seen if seen["rvalid"]]
-    assert len(responses) == 1 and responses[0]["bresp"] == 0, "write response after reset"
-    assert len(reads) == 1 and reads[0]["rdata"] == ident and reads[0]["rresp"] == 0, "read after reset"
-    assert await bench.read(IRQ_ENABLE) == 0x21, "write in the first cycle was lost"
-    for addr in (CTRL, STATUS, FRAMES, RING_WR, RING_RD, IRQ_STATUS, CFG_MODE):
-        assert await bench.read(addr) == RESET_VALUES[addr], f"register {addr:#05x} after a reset in operation"
+    await reset_with_access(bench, ident, 5, 0x21, (CTRL, STATUS, FRAMES, RING_WR, RING_RD, IRQ_STATUS, CFG_MODE),
+                            "in operation")
     await bench.write(IRQ_ENABLE, 0)
     await bench.cycles(300)
     assert bench.n > 300 and not any(bench.emit), "emitter high after reset"
