@@ -143,11 +143,10 @@ The tests ran on the simulator with the design's assertions enabled.
 | Full-size netlist from unknown state | every ready, valid, `o_emit` and `o_irq` known after reset, `test_single_echo` passes | `make gate-test` (`gate-test-blr`) |
 
 On 8 cores and a clean clone with an empty HOME, `.ci/run` (install, lint,
-elab, test, coverage, formal and mutants) ran 48.9 minutes, with a netlist
-test sharing the machine for its first 9 minutes. Lint and elab passed on
-every build of the three blocks, 272 tests passed and none failed, both
-coverage lines were as above, all 16 proofs passed (the longest, the DMA
-packer FIFO proof, in 204 seconds), and the mutant step killed 81 and found 9
+elab, test, coverage, formal and mutants) ran 46.6 minutes. Lint and elab
+passed on every build of the three blocks, 272 tests passed and none failed,
+both coverage lines were as above, all 16 proofs passed (the longest, the DMA
+packer FIFO proof, in 277 seconds), and the mutant step killed 81 and found 9
 equivalent or waived of 90 rows, with none surviving.
 
 ## SPAD histogram processor
